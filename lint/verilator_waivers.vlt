@@ -26,3 +26,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'port_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'rq_mnt_scrub_ok'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'mnt_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_*'*"
+
+// Register addresses of the unit register packages that their units (not yet built) will
+// decode; each waiver goes when its unit lands.
+lint_off -rule UNUSEDPARAM -file "*rtl/cim/ard_cim_regs_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/scrub/ard_scrub_regs_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/safety/ard_safety_regs_pkg.sv"

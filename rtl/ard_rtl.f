@@ -1,6 +1,10 @@
 // Arbor-DDRC RTL file list, shared by every configuration (paths relative to the repository).
 rtl/pkg/ard_pkg.sv
 rtl/pkg/ard_csr_pkg.sv
+rtl/cim/ard_cim_regs_pkg.sv
+rtl/refresh/ard_refresh_regs_pkg.sv
+rtl/scrub/ard_scrub_regs_pkg.sv
+rtl/safety/ard_safety_regs_pkg.sv
 rtl/pkg/ard_regs_map_pkg.sv
 rtl/pkg/ard_ecc_pkg.sv
 rtl/pkg/ard_dfi_pkg.sv

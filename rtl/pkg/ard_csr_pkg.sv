@@ -8,6 +8,20 @@ package ard_csr_pkg;
 
   import ard_pkg::*;
 
+  // Register access: address, data and strobe types and access types, shared by the register
+  // file (ard_regs_map_pkg) and the register packages of the units that own registers.
+  typedef logic [APB_ADDR_W-1:0] reg_addr_t;
+  typedef logic [APB_DATA_W-1:0] reg_data_t;
+  typedef logic [APB_DATA_W/8-1:0] reg_strb_t;
+
+  typedef enum logic [2:0] {
+    ACC_NONE = 3'd0,  // unmapped: PSLVERR
+    ACC_RO   = 3'd1,  // read only: a write gives PSLVERR
+    ACC_RW   = 3'd2,  // read and write
+    ACC_W1C  = 3'd3,  // read; writing 1 clears a bit
+    ACC_WO   = 3'd4   // write only (command bits): reads 0
+  } reg_access_e;
+
   // Address map: AXI address to line address.
   typedef struct packed {
     // Line-address bit i (0..30) takes AXI address bit sel[i]; bit 31 is always 0.

@@ -304,6 +304,76 @@ package ard_pkg;
     ERR_PEND   = 3'd5   // nonzero syndromes, decode not done (no slow path in this build)
   } err_class_e;
 
+  // ---------------------------------------------------------------------------------------------
+  // Decoder, error log and fault collector interfaces
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned MAX_MARKS = 2;  // marked devices: two at x4, one at x8
+  localparam int unsigned DEV_IDX_W = 5;  // device index (up to 18 devices)
+  localparam int unsigned MAX_CODE_LEN = 76;  // RS code positions of the widest configuration
+  localparam int unsigned CODE_POS_W = 7;  // code position index
+  localparam int unsigned RETRY_W = 4;  // retry number of a read (retry_max is 4 bits)
+
+  // Devices marked failed, as the decoder samples them when a line enters it. Mark k is valid
+  // when valid[k]; dev[k] is the device index (pins 4d..4d+3 at x4, 8d..8d+7 at x8 of the bus
+  // DQ0..DQn-1, CB0..CB7). At x8 only mark 0 is used.
+  typedef struct packed {
+    logic [MAX_MARKS-1:0]                valid;
+    logic [MAX_MARKS-1:0][DEV_IDX_W-1:0] dev;
+  } dev_mark_t;
+
+  // Report of one decoded line, one pulse per line when it leaves the decoder (in DRAM return
+  // order), to the error log, the scrub unit and the fault collector.
+  typedef struct packed {
+    logic                                valid;
+    err_class_e                          cls;       // ERR_NONE .. ERR_UE (never ERR_PEND)
+    rd_kind_e                            kind;      // port read, RMW read or scrub read
+    logic [1:0]                          port;      // port of a port read
+    logic [5:0]                          slot;      // reorder slot of a port read
+    logic [5:0]                          qidx;      // read-queue entry
+    logic [RETRY_W-1:0]                  retry;     // retries of this entry before this decode
+    logic                                last;      // no further retry: the entry retires
+    line_addr_t                          addr;      // expected line address
+    line_addr_t                          addr_rx;   // reconstructed received address (ADDR,
+                                                    // POISON); equals addr otherwise
+    logic [NUM_CHECK_SYM-1:0][SYM_W-1:0] syndrome;  // [j-1] = S_j, expected address folded
+    logic [MAX_CODE_LEN-1:0]             err_pos;   // code positions corrected (CE) or located
+    logic [3:0]                          err_num;   // number of set bits of err_pos
+    logic [DEV_IDX_W-1:0]                err_dev;   // device of the corrected symbols (CE)
+    logic [MAX_MARKS-1:0]                mark_used; // marks applied as erasures
+  } dec_report_t;
+
+  // Fault sources of the block, one pulse per occurrence, to the fault collector (ard_safety),
+  // which holds status, enable and severity per source.
+  typedef struct packed {
+    logic ecc_ce;        // corrected line (CE)
+    logic ecc_ue;        // uncorrectable line after its retries (SLVERR or poisoned RMW)
+    logic ecc_addr;      // address error after its retries
+    logic ecc_poison;    // poisoned line read
+    logic wbuf_ce;       // write-buffer SEC-DED single-bit corrected
+    logic wbuf_ue;       // write-buffer SEC-DED double-bit (line written poisoned)
+    logic enc_par;       // parity mismatch at the encoder (line written poisoned)
+    logic port_par;      // AXI W or address parity error at a port
+    logic rd_valid;      // missing or extra dfi_rddata_valid
+    logic dev_mark;      // a device was marked failed
+    logic scrub_ue;      // patrol scrub found an uncorrectable line
+    logic ca_alert;      // ALERT_n for a CA parity error (recovered)
+    logic crc_alert;     // ALERT_n for a write CRC error (recovered)
+    logic cim_viol;      // command monitor violation (flagged or blocked)
+    logic replay_gap;    // alert window not covered by the command history
+    logic alert_limit;   // consecutive alerts beyond the programmed limit
+    logic alert_tmo;     // ALERT_n low beyond the programmed timeout
+    logic tim_copy_par;  // parity error of the monitor's timing copy
+    logic tmo_init;      // dfi_init_complete timeout
+    logic tmo_ctrlupd;   // dfi_ctrlupd_ack timeout
+    logic tmo_phyupd;    // PHY update held beyond its time
+    logic tmo_lp;        // dfi_lp_ack timeout
+    logic tmo_quiesce;   // quiesce not reached in time
+    logic wdog_port;     // an AXI transaction outstanding beyond the port watchdog limit
+    logic wdog_refresh;  // a rank without REF beyond the refresh watchdog limit
+    logic wdog_progress; // requests queued and no command for the programmed time
+  } fault_src_t;
+  localparam int unsigned NUM_FAULT_SRC = $bits(fault_src_t);
+
   typedef enum logic [1:0] {
     PAGE_OPEN     = 2'd0,
     PAGE_CLOSED   = 2'd1,

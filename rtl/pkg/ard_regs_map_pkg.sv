@@ -1,26 +1,20 @@
 // ard_regs_map_pkg: the APB register map of Arbor-DDRC (doc/registers.rst).
 // Function: byte addresses of every register (32-bit registers on word addresses of a 4 KiB
 // space), access types, the packing of the configuration struct ard_csr_pkg::csr_cfg_t into
-// registers (cfg_read / cfg_write, one case over the address each) and the reset values of the
-// registers of units not yet built. Reset values of the configuration registers are
-// cfg_read(csr_cfg_default(CFG), addr), so they equal the shared defaults by construction.
+// registers (cfg_read / cfg_write, one case over the address each). Registers owned by a unit
+// (status, commands, logs, tables) are defined in that unit's register package
+// (ard_cim_regs_pkg, ard_refresh_regs_pkg, ard_scrub_regs_pkg, ard_safety_regs_pkg): their
+// access types come from there and their read data from the unit. Reset values of the
+// configuration registers are cfg_read(csr_cfg_default(CFG), addr), so they equal the shared
+// defaults by construction.
 package ard_regs_map_pkg;
 
   import ard_pkg::*;
   import ard_csr_pkg::*;
-
-  typedef logic [APB_ADDR_W-1:0] reg_addr_t;
-  typedef logic [APB_DATA_W-1:0] reg_data_t;
-  typedef logic [APB_DATA_W/8-1:0] reg_strb_t;
-
-  // Access types.
-  typedef enum logic [2:0] {
-    ACC_NONE = 3'd0,  // unmapped: PSLVERR
-    ACC_RO   = 3'd1,  // read only: a write gives PSLVERR
-    ACC_RW   = 3'd2,  // read and write
-    ACC_W1C  = 3'd3,  // read; writing 1 clears a bit
-    ACC_WO   = 3'd4   // write only (command bits): reads 0
-  } reg_access_e;
+  import ard_cim_regs_pkg::*;
+  import ard_refresh_regs_pkg::*;
+  import ard_scrub_regs_pkg::*;
+  import ard_safety_regs_pkg::*;
 
   localparam reg_data_t ARD_ID = 32'h4152_4443;  // "ARDC"
   localparam reg_data_t ARD_VERSION = 32'h0001_0000;  // major 1, minor 0
@@ -60,41 +54,7 @@ package ard_regs_map_pkg;
     REG_REF_ZQ_INTERVAL = 12'h404,
     REG_REF_PD_IDLE = 12'h408,
     REG_REF_SR_IDLE = 12'h40C,
-    REG_INJ_CTRL = 12'h440,
-    REG_FAULT_STATUS = 12'h800,  // W1C [0] ce, [1] ue, [2] fatal
-    REG_FAULT_ENABLE = 12'h804,
-    REG_ELOG_FIRST_ADDR = 12'h820,
-    REG_ELOG_FIRST_SYN0 = 12'h824,
-    REG_ELOG_FIRST_SYN1 = 12'h828,
-    REG_ELOG_FIRST_INFO = 12'h82C,
-    REG_ELOG_LAST_ADDR = 12'h830,
-    REG_ELOG_LAST_SYN0 = 12'h834,
-    REG_ELOG_LAST_SYN1 = 12'h838,
-    REG_ELOG_LAST_INFO = 12'h83C,
-    REG_ELOG_OVERFLOW = 12'h840,
-    REG_ELOG_CTRL = 12'h844,
-    REG_DEV_CE_BASE = 12'h880,  // 5 registers, 4 devices of 8 bits each
-    REG_DEV_MARK = 12'h8A0,
-    REG_CIM_CTRL = 12'h8C0,
-    REG_CIM_STATUS = 12'h8C4,
-    REG_CIM_VIOL_INFO = 12'h8C8,
-    REG_ALERT_COUNT = 12'h900,
-    REG_REPLAY_COUNT = 12'h904,
-    REG_ALERT_LIMIT = 12'h908,
-    REG_ALERT_TIMEOUT = 12'h90C,
-    REG_SCRUB_CTRL = 12'h940,
-    REG_SCRUB_INTERVAL = 12'h944,
-    REG_SCRUB_STATUS = 12'h948,
-    REG_INIT_CTRL = 12'hA00,
-    REG_INIT_STATUS = 12'hA04,
-    REG_TMO_INIT = 12'hA10,
-    REG_TMO_CTRLUPD = 12'hA14,
-    REG_TMO_PHYUPD = 12'hA18,
-    REG_TMO_LP = 12'hA1C,
-    REG_INIT_STEP_BASE = 12'hA80,  // step n: OP at +8n, ARG at +8n+4
-    REG_WDOG_PORT = 12'hB00,
-    REG_WDOG_REFRESH = 12'hB04,
-    REG_WDOG_PROGRESS = 12'hB08
+    REG_INJ_CTRL = 12'h440
   } reg_addr_e;
 
   // -------------------------------------------------------------------------------------------
@@ -108,7 +68,11 @@ package ard_regs_map_pkg;
   } ctrl_bit_e;
 
   // Interrupt status bits (one per error event of csr_event_t).
-  localparam int unsigned NUM_IRQ = 8;
+  // Bits 0..7 come from the error events of csr_event_t (ard_perf_counters), bits 8..15 are
+  // pulses from the units (NUM_UNIT_IRQ, in the order below).
+  localparam int unsigned NUM_IRQ = 16;
+  localparam int unsigned NUM_EVENT_IRQ = 8;
+  localparam int unsigned NUM_UNIT_IRQ = NUM_IRQ - NUM_EVENT_IRQ;
   typedef enum int unsigned {
     IRQ_ECC_CE = 0,
     IRQ_ECC_UE = 1,
@@ -117,7 +81,15 @@ package ard_regs_map_pkg;
     IRQ_WBUF_UE = 4,
     IRQ_ENC_PAR = 5,
     IRQ_PORT_PAR = 6,
-    IRQ_RD_VALID = 7
+    IRQ_RD_VALID = 7,
+    IRQ_FAULT = 8,  // fault collector: an enabled fault status bit was set
+    IRQ_ELOG = 9,  // error log: a new record
+    IRQ_DEV_MARK = 10,  // a device was marked failed
+    IRQ_SCRUB_DONE = 11,  // patrol-scrub pass done
+    IRQ_ECC_INIT_DONE = 12,  // ECC initialization fill done
+    IRQ_INIT_DONE = 13,  // DFI initialization list done
+    IRQ_ALERT = 14,  // ALERT_n recovery done
+    IRQ_CIM = 15  // command monitor violation
   } irq_bit_e;
 
   // Performance counters, in address order from REG_PERF_BASE.
@@ -194,27 +166,6 @@ package ard_regs_map_pkg;
       REG_QOS_CREDIT_BASE + reg_addr_t'(4 * (MAX_PORTS - 1));
 
   // -------------------------------------------------------------------------------------------
-  // Registers of units not yet built: read as their reset value, writes have no effect
-  // -------------------------------------------------------------------------------------------
-  // Per-device CE counters (4 devices of 8 bits per register) and the initialization list.
-  localparam int unsigned DEV_CE_REGS = 5;
-  localparam reg_addr_t REG_DEV_CE_LAST = REG_DEV_CE_BASE + reg_addr_t'(4 * (DEV_CE_REGS - 1));
-  localparam int unsigned INIT_STEPS = 16;
-  localparam reg_addr_t REG_INIT_STEP_LAST = REG_INIT_STEP_BASE + reg_addr_t'(8 * INIT_STEPS - 4);
-
-  // Initialization-list operations (INIT_STEP_OP[3:0]; [7:4] mode register for MRS).
-  typedef enum logic [3:0] {
-    INIT_OP_END = 4'd0,
-    INIT_OP_RESET_LOW = 4'd1,
-    INIT_OP_RESET_HIGH = 4'd2,
-    INIT_OP_CKE_LOW = 4'd3,
-    INIT_OP_CKE_HIGH = 4'd4,
-    INIT_OP_MRS = 4'd5,  // ARG[17:0]: op code, tMRD / tMOD observed
-    INIT_OP_ZQCL = 4'd6,  // tZQinit (tim.zqcl) observed
-    INIT_OP_WAIT = 4'd7  // ARG[23:0]: controller cycles
-  } init_op_e;
-
-  // -------------------------------------------------------------------------------------------
   // Helpers
   // -------------------------------------------------------------------------------------------
   function automatic bit in_range(input reg_addr_t addr, input reg_addr_t first,
@@ -251,20 +202,40 @@ package ard_regs_map_pkg;
     return hit && (addr[1:0] == 2'b00) && (addr != 12'h11C);
   endfunction
 
-  // Is addr a register of a unit not yet built?
-  function automatic bit is_nyb_reg(input reg_addr_t addr);
+  // Is addr a register owned by a unit (its access type from the unit's register package,
+  // its read data from the unit)? At most one unit owns an address (checked in ard_regfile).
+  function automatic bit is_unit_reg(input reg_addr_t addr);
     bit hit;
-    hit = (addr == REG_FAULT_STATUS) || (addr == REG_FAULT_ENABLE);
-    hit |= in_range(addr, REG_ELOG_FIRST_ADDR, REG_ELOG_CTRL);
-    hit |= in_range(addr, REG_DEV_CE_BASE, REG_DEV_CE_LAST) || (addr == REG_DEV_MARK);
-    hit |= in_range(addr, REG_CIM_CTRL, REG_CIM_VIOL_INFO);
-    hit |= in_range(addr, REG_ALERT_COUNT, REG_ALERT_TIMEOUT);
-    hit |= in_range(addr, REG_SCRUB_CTRL, REG_SCRUB_STATUS);
-    hit |= (addr == REG_INIT_CTRL) || (addr == REG_INIT_STATUS);
-    hit |= in_range(addr, REG_TMO_INIT, REG_TMO_LP);
-    hit |= in_range(addr, REG_INIT_STEP_BASE, REG_INIT_STEP_LAST);
-    hit |= in_range(addr, REG_WDOG_PORT, REG_WDOG_PROGRESS);
-    return hit && (addr[1:0] == 2'b00);
+    hit = (cim_reg_access(addr) != ACC_NONE) || (refresh_reg_access(addr) != ACC_NONE);
+    hit |= (scrub_reg_access(addr) != ACC_NONE) || (safety_reg_access(addr) != ACC_NONE);
+    return hit;
+  endfunction
+
+  // Number of units that claim addr (0 or 1 in a consistent map).
+  function automatic int unsigned unit_reg_owners(input reg_addr_t addr);
+    int unsigned n;
+    n = 0;
+    n += (cim_reg_access(addr) != ACC_NONE) ? 1 : 0;
+    n += (refresh_reg_access(addr) != ACC_NONE) ? 1 : 0;
+    n += (scrub_reg_access(addr) != ACC_NONE) ? 1 : 0;
+    n += (safety_reg_access(addr) != ACC_NONE) ? 1 : 0;
+    return n;
+  endfunction
+
+  // Access type of a unit-owned register.
+  function automatic reg_access_e unit_reg_access(input reg_addr_t addr);
+    reg_access_e acc;
+    acc = cim_reg_access(addr);
+    if (refresh_reg_access(addr) != ACC_NONE) begin
+      acc = refresh_reg_access(addr);
+    end
+    if (scrub_reg_access(addr) != ACC_NONE) begin
+      acc = scrub_reg_access(addr);
+    end
+    if (safety_reg_access(addr) != ACC_NONE) begin
+      acc = safety_reg_access(addr);
+    end
+    return acc;
   endfunction
 
   // Access type of every register.
@@ -284,82 +255,10 @@ package ard_regs_map_pkg;
       acc = ACC_W1C;
     end else if (addr == REG_IRQ_TEST) begin
       acc = ACC_WO;
-    end else if (is_nyb_reg(addr)) begin
-      acc = nyb_access(addr);
+    end else if (is_unit_reg(addr)) begin
+      acc = unit_reg_access(addr);
     end
     return acc;
-  endfunction
-
-  // Access type of the registers of units not yet built.
-  function automatic reg_access_e nyb_access(input reg_addr_t addr);
-    reg_access_e acc;
-    acc = ACC_RW;
-    if ((addr == REG_FAULT_STATUS) || (addr == REG_CIM_STATUS)) begin
-      acc = ACC_W1C;
-    end else if ((addr == REG_ELOG_CTRL)) begin
-      acc = ACC_WO;
-    end else if (in_range(
-            addr, REG_ELOG_FIRST_ADDR, REG_ELOG_OVERFLOW
-        ) || in_range(
-            addr, REG_DEV_CE_BASE, REG_DEV_CE_LAST
-        ) || (addr == REG_CIM_VIOL_INFO) || (addr == REG_ALERT_COUNT) || (addr == REG_REPLAY_COUNT)
-            || (addr == REG_SCRUB_STATUS) || (addr == REG_INIT_STATUS)) begin
-      acc = ACC_RO;
-    end
-    return acc;
-  endfunction
-
-  // Reset value of the registers of units not yet built.
-  function automatic reg_data_t nyb_reset(input reg_addr_t addr);
-    reg_data_t val;
-    val = '0;
-    unique case (addr)
-      REG_FAULT_ENABLE:   val = 32'h0000_0007;  // CE, UE and fatal outputs enabled
-      REG_CIM_CTRL:       val = 32'h0000_0001;  // checking on, blocking off
-      REG_ALERT_LIMIT:    val = 32'h0000_0010;  // 16 alerts in a row: fatal
-      REG_ALERT_TIMEOUT:  val = 32'h0000_0400;  // cycles for ALERT_n to rise
-      REG_SCRUB_INTERVAL: val = 32'h0001_0000;  // cycles between patrol-scrub reads
-      REG_TMO_INIT:       val = 32'h0010_0000;  // DFI init_start to init_complete
-      REG_TMO_CTRLUPD:    val = 32'h0000_1000;
-      REG_TMO_PHYUPD:     val = 32'h0000_1000;
-      REG_TMO_LP:         val = 32'h0000_0400;
-      REG_WDOG_PORT:      val = 32'h0010_0000;  // cycles a port transaction may take
-      REG_WDOG_REFRESH:   val = 32'h0000_8000;  // cycles past tREFI x 9 without REF
-      REG_WDOG_PROGRESS:  val = 32'h0010_0000;  // cycles without any command while busy
-      default:            val = init_step_reset(addr);
-    endcase
-    return val;
-  endfunction
-
-  // Default initialization list: DDR4 power-up with the test plan's DDR4-3200 mode registers.
-  function automatic reg_data_t init_step_reset(input reg_addr_t addr);
-    reg_data_t val;
-    val = '0;
-    unique case (addr)
-      REG_INIT_STEP_BASE + 12'h00: val = {28'd0, INIT_OP_RESET_LOW};
-      REG_INIT_STEP_BASE + 12'h08: val = {28'd0, INIT_OP_WAIT};
-      REG_INIT_STEP_BASE + 12'h0C: val = 32'd80_000;  // 200 us
-      REG_INIT_STEP_BASE + 12'h10: val = {28'd0, INIT_OP_RESET_HIGH};
-      REG_INIT_STEP_BASE + 12'h18: val = {28'd0, INIT_OP_WAIT};
-      REG_INIT_STEP_BASE + 12'h1C: val = 32'd200_000;  // 500 us
-      REG_INIT_STEP_BASE + 12'h20: val = {28'd0, INIT_OP_CKE_HIGH};
-      REG_INIT_STEP_BASE + 12'h28: val = {28'd0, INIT_OP_WAIT};
-      REG_INIT_STEP_BASE + 12'h2C: val = 32'd144;  // tXPR = tRFC + 10 ns
-      REG_INIT_STEP_BASE + 12'h30: val = {24'd0, 4'd3, INIT_OP_MRS};  // MR3
-      REG_INIT_STEP_BASE + 12'h38: val = {24'd0, 4'd6, INIT_OP_MRS};  // MR6
-      REG_INIT_STEP_BASE + 12'h3C: val = 32'h0000_0800;  // tCCD_L 8
-      REG_INIT_STEP_BASE + 12'h40: val = {24'd0, 4'd5, INIT_OP_MRS};  // MR5
-      REG_INIT_STEP_BASE + 12'h48: val = {24'd0, 4'd4, INIT_OP_MRS};  // MR4
-      REG_INIT_STEP_BASE + 12'h50: val = {24'd0, 4'd2, INIT_OP_MRS};  // MR2
-      REG_INIT_STEP_BASE + 12'h54: val = 32'h0000_0028;  // CWL 16
-      REG_INIT_STEP_BASE + 12'h58: val = {24'd0, 4'd1, INIT_OP_MRS};  // MR1
-      REG_INIT_STEP_BASE + 12'h5C: val = 32'h0000_0001;  // DLL on
-      REG_INIT_STEP_BASE + 12'h60: val = {24'd0, 4'd0, INIT_OP_MRS};  // MR0
-      REG_INIT_STEP_BASE + 12'h64: val = 32'h0000_0D50;  // CL 22, WR 24, DLL reset, BL8
-      REG_INIT_STEP_BASE + 12'h68: val = {28'd0, INIT_OP_ZQCL};
-      default:                     val = '0;  // END
-    endcase
-    return val;
   endfunction
 
   // -------------------------------------------------------------------------------------------

@@ -8,7 +8,7 @@
 // Handshakes: APB4; request valid/ready into ard_bundle_cdc; response as a one-cycle pulse.
 module ard_apb_slave
   import ard_pkg::*;
-  import ard_regs_map_pkg::*;
+  import ard_csr_pkg::*;
 (
   input  logic                    i_pclk,
   input  logic                    i_prst_n,

@@ -18,7 +18,7 @@ module ard_perf_counters
   input  logic                           i_clear,
   input  logic                           i_snap,
   output logic       [NUM_PERF-1:0][31:0] o_snapshot,
-  output logic       [ NUM_IRQ-1:0]       o_err_event  // error events, registered
+  output logic       [NUM_EVENT_IRQ-1:0] o_err_event  // error events, registered
 );
 
   localparam int unsigned CNT_W = 32;
@@ -33,7 +33,7 @@ module ard_perf_counters
   logic       wr_r;
   logic       row_hit_r;
   logic       fwd_r;
-  logic [NUM_IRQ-1:0] err_event_r;
+  logic [NUM_EVENT_IRQ-1:0] err_event_r;
   logic       [NUM_PERF-1:0][CNT_W-1:0] cnt_r;
   logic       [NUM_PERF-1:0][CNT_W-1:0] cnt_nxt;
   logic       [NUM_PERF-1:0][CNT_W-1:0] snap_r;

@@ -3,8 +3,9 @@
 // access rules (PSLVERR and no effect on an unmapped or unaligned address, on a write to a
 // read-only register and on an unprivileged write), updates the configuration struct, the
 // control, interrupt-status (W1C, set by events with priority) and interrupt-enable registers,
-// and returns read data and error as one response pulse. Registers of units not yet built read
-// as their reset value and ignore writes. Every accepted write is also sent on o_reg_wr_*.
+// and returns read data and error as one response pulse. Registers owned by a unit (status,
+// commands, logs) are read from the unit's read multiplexer through o_ureg_addr / i_ureg_rdata
+// and written by the unit from the write stream: every accepted write is sent on o_reg_wr_*.
 // Latency: request pulse to response pulse 2 cycles (decode register, then access and
 // response register). o_irq is registered.
 // Handshakes: one request at a time (the APB slave waits for the response); no backpressure.
@@ -34,13 +35,17 @@ module ard_regfile
   output reg_addr_t                     o_reg_wr_addr,
   output reg_data_t                     o_reg_wr_data,
   output reg_strb_t                     o_reg_wr_strb,
+  // Unit-owned registers: address of the access in progress, read data (OR of the units)
+  output reg_addr_t                     o_ureg_addr,
+  input  reg_data_t                     i_ureg_rdata,
   // Performance counters
   output logic                          o_perf_freeze,
   output logic                          o_perf_clear,
   output logic                          o_perf_snap,
   input  logic      [NUM_PERF-1:0][31:0] i_perf_snapshot,
   // Interrupt
-  input  logic      [ NUM_IRQ-1:0]       i_irq_event,      // registered event pulses
+  input  logic      [NUM_EVENT_IRQ-1:0] i_irq_event,      // registered event pulses
+  input  logic      [NUM_UNIT_IRQ-1:0]  i_unit_irq,       // interrupt pulses of the units
   output logic                          o_irq
 );
 
@@ -68,7 +73,7 @@ module ard_regfile
   reg_access_e dec_acc_r;
   logic        dec_err_r;
   logic        dec_cfg_r;   // a configuration register
-  logic        dec_nyb_r;   // a register of a unit not yet built
+  logic        dec_unit_r;  // a register owned by a unit
   reg_access_e req_acc;
   logic        req_err;
 
@@ -95,7 +100,7 @@ module ard_regfile
       dec_acc_r   <= req_acc;
       dec_err_r   <= req_err;
       dec_cfg_r   <= is_cfg_reg(i_req_addr);
-      dec_nyb_r   <= is_nyb_reg(i_req_addr);
+      dec_unit_r  <= is_unit_reg(i_req_addr);
     end
   end
 
@@ -103,13 +108,15 @@ module ard_regfile
   // Stage 2: access
   // -----------------------------------------------------------------------------------------
   logic      wr_ok;  // accepted write
-  logic [NUM_IRQ-1:0] wmask;  // bits written of the low byte: byte strobe 0 expanded
-  logic [NUM_IRQ-1:0] wbits;  // strobed write data of the low byte (command and status bits)
+  logic [NUM_IRQ-1:0] wmask;  // bits written of the low bytes: byte strobes expanded
+  logic [NUM_IRQ-1:0] wbits;  // strobed write data of the low bytes (command and status bits)
 
   assign wr_ok = dec_valid_r && dec_write_r && !dec_err_r;
 
   always_comb begin
-    wmask = {NUM_IRQ{dec_strb_r[0]}};
+    for (int b = 0; b < NUM_IRQ; b++) begin
+      wmask[b] = dec_strb_r[b/8];
+    end
     wbits = dec_wdata_r[NUM_IRQ-1:0] & wmask;
   end
 
@@ -186,7 +193,7 @@ module ard_regfile
     if (wr_ok && (dec_addr_r == REG_IRQ_TEST)) begin
       irq_test = wbits;
     end
-    irq_status_nxt = (irq_status_r & ~irq_clear) | i_irq_event | irq_test;
+    irq_status_nxt = (irq_status_r & ~irq_clear) | {i_unit_irq, i_irq_event} | irq_test;
   end
 
   always_comb begin
@@ -217,8 +224,8 @@ module ard_regfile
     rdata = '0;
     if (dec_cfg_r) begin
       rdata = cfg_read(cfg_r, dec_addr_r);
-    end else if (dec_nyb_r) begin
-      rdata = (dec_acc_r == ACC_WO) ? '0 : nyb_reset(dec_addr_r);
+    end else if (dec_unit_r) begin
+      rdata = (dec_acc_r == ACC_WO) ? '0 : i_ureg_rdata;
     end else if (in_range(dec_addr_r, REG_PERF_BASE, REG_PERF_LAST)) begin
       rdata = i_perf_snapshot[word_of(dec_addr_r, REG_PERF_BASE)];
     end else begin
@@ -276,12 +283,30 @@ module ard_regfile
   assign o_reg_wr_addr  = reg_wr_addr_r;
   assign o_reg_wr_data  = reg_wr_data_r;
   assign o_reg_wr_strb  = reg_wr_strb_r;
+  assign o_ureg_addr    = dec_addr_r;
 
   // -----------------------------------------------------------------------------------------
   // Elaboration checks
   // -----------------------------------------------------------------------------------------
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("ard_regfile: unsupported configuration");
+  end
+
+  // Every register address is owned by at most one unit, and no unit claims a register of the
+  // register file itself.
+  function automatic bit unit_map_ok();
+    bit ok;
+    ok = 1'b1;
+    for (int w = 0; w < (1 << APB_ADDR_W) / 4; w++) begin
+      reg_addr_t a;
+      a = reg_addr_t'(4 * w);
+      ok &= unit_reg_owners(a) <= 1;
+      ok &= !(is_unit_reg(a) && is_cfg_reg(a));
+    end
+    return ok;
+  endfunction
+  if (!unit_map_ok()) begin : g_unit_map_check
+    $error("ard_regfile: a register address is claimed twice");
   end
 
 `ifndef SYNTHESIS

@@ -40,8 +40,12 @@ module ard_regs
   output logic [  APB_ADDR_W-1:0] o_reg_wr_addr,
   output logic [  APB_DATA_W-1:0] o_reg_wr_data,
   output logic [APB_DATA_W/8-1:0] o_reg_wr_strb,
+  // Unit-owned registers: address of the access in progress and the units' read data
+  output logic [  APB_ADDR_W-1:0] o_ureg_addr,
+  input  logic [  APB_DATA_W-1:0] i_ureg_rdata,
   // Events and interrupt
   input  csr_event_t              i_event,
+  input  logic [NUM_UNIT_IRQ-1:0] i_unit_irq,
   output logic                    o_irq
 );
 
@@ -141,7 +145,7 @@ module ard_regs
   logic                          perf_clear;
   logic                          perf_snap;
   logic     [NUM_PERF-1:0][31:0] perf_snapshot;
-  logic     [ NUM_IRQ-1:0]       irq_event;
+  logic     [NUM_EVENT_IRQ-1:0]  irq_event;
 
   ard_regfile #(
     .CFG(CFG)
@@ -162,11 +166,14 @@ module ard_regs
     .o_reg_wr_addr  (o_reg_wr_addr),
     .o_reg_wr_data  (o_reg_wr_data),
     .o_reg_wr_strb  (o_reg_wr_strb),
+    .o_ureg_addr    (o_ureg_addr),
+    .i_ureg_rdata   (i_ureg_rdata),
     .o_perf_freeze  (perf_freeze),
     .o_perf_clear   (perf_clear),
     .o_perf_snap    (perf_snap),
     .i_perf_snapshot(perf_snapshot),
     .i_irq_event    (irq_event),
+    .i_unit_irq     (i_unit_irq),
     .o_irq          (o_irq)
   );
 

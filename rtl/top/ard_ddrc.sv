@@ -11,6 +11,11 @@
 module ard_ddrc
   import ard_pkg::*;
   import ard_csr_pkg::*;
+  import ard_regs_map_pkg::*;
+  import ard_cim_regs_pkg::*;
+  import ard_refresh_regs_pkg::*;
+  import ard_scrub_regs_pkg::*;
+  import ard_safety_regs_pkg::*;
 #(
   parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
@@ -163,6 +168,13 @@ module ard_ddrc
   logic [APB_ADDR_W-1:0]   reg_wr_addr;
   logic [APB_DATA_W-1:0]   reg_wr_data;
   logic [APB_DATA_W/8-1:0] reg_wr_strb;
+  reg_addr_t               ureg_addr;
+  reg_data_t               ureg_rdata;
+  reg_data_t               cim_reg_rdata;
+  reg_data_t               refresh_reg_rdata;
+  reg_data_t               scrub_reg_rdata;
+  reg_data_t               safety_reg_rdata;
+  logic [NUM_UNIT_IRQ-1:0] unit_irq;
 
   ard_regs #(
     .CFG(CFG)
@@ -186,7 +198,10 @@ module ard_ddrc
     .o_reg_wr_addr  (reg_wr_addr),
     .o_reg_wr_data  (reg_wr_data),
     .o_reg_wr_strb  (reg_wr_strb),
+    .o_ureg_addr    (ureg_addr),
+    .i_ureg_rdata   (ureg_rdata),
     .i_event        (event_s),
+    .i_unit_irq     (unit_irq),
     .o_irq          (o_irq)
   );
 
@@ -829,8 +844,23 @@ module ard_ddrc
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Interfaces of units not yet built, held idle (listed in README.md)
+  // Unit-owned registers: each unit returns zero outside its own addresses
   // ---------------------------------------------------------------------------------------------
+  assign ureg_rdata = cim_reg_rdata | refresh_reg_rdata | scrub_reg_rdata | safety_reg_rdata;
+
+  // ---------------------------------------------------------------------------------------------
+  // Interfaces of units not yet built, held idle (listed in README.md): their registers read as
+  // their reset values
+  // ---------------------------------------------------------------------------------------------
+  assign cim_reg_rdata = (cim_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
+                       : cim_reg_reset(ureg_addr);
+  assign refresh_reg_rdata = (refresh_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
+                           : refresh_reg_reset(ureg_addr);
+  assign scrub_reg_rdata = (scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
+                         : scrub_reg_reset(ureg_addr);
+  assign safety_reg_rdata = (safety_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
+                          : safety_reg_reset(ureg_addr);
+  assign unit_irq = '0;
   assign o_dfi_init_start       = 1'b0;
   assign o_dfi_ctrlupd_req      = 1'b0;
   assign o_dfi_phyupd_ack       = 1'b0;
