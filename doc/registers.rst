@@ -23,7 +23,16 @@ Access rules
   cycles plus 6 controller cycles (about 65 ns at 100 / 400 MHz). One access is in flight at a
   time.
 * Every accepted write (no ``PSLVERR``) is also sent to the controller units as a single-cycle
-  write pulse with address, data and strobes (for the command monitor's timing copy).
+  write pulse with address, data and strobes (for the command monitor's timing copy and for the
+  registers that a unit owns).
+* Unit-owned registers (status, commands, logs and tables of the command monitor, the refresh
+  and power manager, the scrub unit and error log, the DFI sequencer and the safety
+  supervisor) are defined in the unit's register package (``ard_cim_regs_pkg``,
+  ``ard_refresh_regs_pkg``, ``ard_scrub_regs_pkg``, ``ard_safety_regs_pkg``). The register file
+  takes their access type from there (the rules above apply unchanged), reads them from the
+  unit's read multiplexer (the units' read data are ORed; each returns zero outside its own
+  addresses) and leaves their writes to the unit, which decodes the write pulse. The register
+  file checks at elaboration that no address is claimed twice.
 * Registers marked *not yet built* belong to units that are not yet in the design: they read
   as the reset value given here and writes are accepted (RW, W1C, WO) or refused (RO) by the
   rules above but have no effect.
@@ -77,23 +86,28 @@ Identification, control, interrupts
      - W1C
      - 0x00000000
      - [0] ECC_CE, [1] ECC_UE, [2] ECC_ADDR, [3] WBUF_CE, [4] WBUF_UE, [5] ENC_PAR, [6] PORT_PAR,
-       [7] RD_VALID (W1C)
+       [7] RD_VALID, [8] FAULT, [9] ELOG, [10] DEV_MARK, [11] SCRUB_DONE, [12] ECC_INIT_DONE,
+       [13] INIT_DONE, [14] ALERT, [15] CIM (W1C)
    * - 0x024
      - IRQ_ENABLE
      - RW
      - 0x00000000
-     - [7:0] one enable per IRQ_STATUS bit
+     - [15:0] one enable per IRQ_STATUS bit
    * - 0x028
      - IRQ_TEST
      - WO
      - 0x00000000
-     - [7:0] write 1 sets the IRQ_STATUS bit (test of the interrupt path)
+     - [15:0] write 1 sets the IRQ_STATUS bit (test of the interrupt path)
 
 ``o_irq`` is registered: ``o_irq = |(IRQ_STATUS & IRQ_ENABLE)`` one cycle later. Status events:
 ECC_CE corrected read line, ECC_UE uncorrectable read line, ECC_ADDR address error on a read,
 WBUF_CE / WBUF_UE write-buffer SEC-DED single / double error, ENC_PAR parity mismatch at the
 encoder, PORT_PAR AXI address or data parity error at a port, RD_VALID missing or extra
-``dfi_rddata_valid``.
+``dfi_rddata_valid``. Bits 8 to 15 are set by unit pulses: FAULT an enabled fault-collector
+status bit was set, ELOG a new error-log record, DEV_MARK a device marked failed, SCRUB_DONE a
+patrol-scrub pass completed, ECC_INIT_DONE the ECC initialization fill completed, INIT_DONE the
+DFI initialization list completed, ALERT an ALERT_n recovery completed, CIM a command-monitor
+violation. A unit that is not yet built never sets its bit.
 
 Performance counters
 ====================
