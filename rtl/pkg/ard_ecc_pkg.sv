@@ -240,4 +240,83 @@ package ard_ecc_pkg;
     return m;
   endfunction
 
+  // ---------------------------------------------------------------------------------------------
+  // Decoder constants: inverse table, constant multipliers, device positions, erasure locators
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned LOC_N = NUM_CHECK_SYM + 1;  // locator coefficients (degree <= 8)
+
+  typedef logic [GF_ORDER:0][SYM_W-1:0] inv_table_t;  // [a] = a^-1, [0] = 0
+  typedef logic [LOC_N-1:0][SYM_W-1:0] loc_poly_t;  // [i] = coefficient of x^i
+  typedef logic [NUM_CHECK_SYM-1:0][SYM_W-1:0] syn_poly_t;  // [i] = S_(i+1) or x^i coefficient
+
+  // Multiplicative inverse of every field element (0 maps to 0): read as a 256-entry table.
+  function automatic inv_table_t gf_inv_table();
+    inv_table_t t;
+    exp_table_t ex;
+    ex   = gf_exp_table();
+    t    = '0;
+    t[1] = 8'h01;
+    for (int e = 1; e < GF_ORDER; e++) begin
+      t[ex[e]] = ex[GF_ORDER-e];
+    end
+    return t;
+  endfunction
+
+  // Product with a constant through its binary matrix (one XOR tree per output bit).
+  function automatic sym_t gf_cmul(input sym_t a, input gf_matrix_t m);
+    sym_t r;
+    for (int t = 0; t < SYM_W; t++) begin
+      r[t] = ^(m[t] & a);
+    end
+    return r;
+  endfunction
+
+  // Code position of bus pin j (DQ0..DQn-1, then CB0..CB7).
+  function automatic int unsigned pos_of_pin(input int unsigned num_dq, input int unsigned j);
+    return (j < num_dq) ? pos_data(j) : pos_check(j - num_dq);
+  endfunction
+
+  // Device of code position p; address positions belong to no device (returns num_dev).
+  function automatic int unsigned dev_of_pos(input int unsigned num_dq, input int unsigned dev_w,
+                                             input int unsigned p);
+    int unsigned num_dev;
+    num_dev = (num_dq + NUM_CB) / dev_w;
+    if (p < NUM_CHECK_SYM) begin
+      return (num_dq + p) / dev_w;
+    end else if (p < NUM_CHECK_SYM + num_dq) begin
+      return (p - NUM_CHECK_SYM) / dev_w;
+    end
+    return num_dev;
+  endfunction
+
+  // Erasure locator of one device: the product of (1 + alpha^p x) over its dev_w positions
+  // (degree dev_w, constant coefficient 1).
+  function automatic loc_poly_t dev_eras_loc(input int unsigned num_dq, input int unsigned dev_w,
+                                             input int unsigned d);
+    loc_poly_t g;
+    sym_t root;
+    g    = '0;
+    g[0] = 8'h01;
+    for (int unsigned j = d * dev_w; j < (d + 1) * dev_w; j++) begin
+      root = gf_alpha_pow(pos_of_pin(num_dq, j));
+      for (int i = LOC_N - 1; i > 0; i--) begin
+        g[i] = g[i] ^ gf_mul(g[i-1], root);
+      end
+    end
+    return g;
+  endfunction
+
+  // General polynomial products used by the decoder (variable operands: AND-XOR networks).
+  // (a * b) mod x^8 for a locator a and a syndrome polynomial b.
+  function automatic syn_poly_t loc_syn_mul(input loc_poly_t a, input syn_poly_t b);
+    syn_poly_t r;
+    r = '0;
+    for (int k = 0; k < NUM_CHECK_SYM; k++) begin
+      for (int m = 0; m <= k; m++) begin
+        r[k] ^= gf_mul(a[m], b[k-m]);
+      end
+    end
+    return r;
+  endfunction
+
 endpackage
