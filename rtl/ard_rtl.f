@@ -59,6 +59,9 @@ rtl/timing/ard_timing_rank.sv
 rtl/timing/ard_timing.sv
 rtl/ecc/ard_ecc_enc.sv
 rtl/ecc/ard_ecc_syn.sv
+rtl/ecc/ard_ecc_dec_bm.sv
+rtl/ecc/ard_ecc_dec_chien.sv
+rtl/ecc/ard_ecc_dec_fo.sv
 rtl/ecc/ard_ecc_dec.sv
 rtl/wrpath/ard_wrpath_row_enc.sv
 rtl/wrpath/ard_wrpath_row_dec.sv
