@@ -115,7 +115,7 @@ module ard_ecc_dec_fo
       addr_ff &= val[ADDR_POS0+a] == 8'hff;
     end
     poison  = (located == ADDR_MASK) && addr_ff && ((corr_mask & ~ADDR_MASK) == '0);
-    one_dev = $onehot0(dev_has) && ((located != '0) || (i_mark_used != '0));
+    one_dev = ((dev_has & (dev_has - 1'b1)) == '0) && ((located != '0) || (i_mark_used != '0));
     loc_dev = '0;
     for (int d = 0; d < NUM_DEV; d++) begin
       if (dev_has[d]) begin
