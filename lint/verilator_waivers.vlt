@@ -26,6 +26,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'port_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'rq_mnt_scrub_ok'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'mnt_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_*'*"
+// Decoder report and corrected line: consumed by the error log and the scrub unit.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'dec_report'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'dec_data'*"
 
 // Register addresses of the unit register packages that their units (not yet built) will
 // decode; each waiver goes when its unit lands.

@@ -1,12 +1,15 @@
 ===========================================
-ECC encoder and syndrome unit (rtl/ecc)
+ECC codec (rtl/ecc)
 ===========================================
 
 Function
 ========
 
 ``ard_ecc_enc`` computes the eight check symbols CB0..CB7 of a line; ``ard_ecc_syn`` computes the
-eight syndromes S1..S8 of a received line with the expected line address folded in. Both
+eight syndromes S1..S8 of a received line with the expected line address folded in;
+``ard_ecc_dec`` (with ``ard_ecc_dec_bm``, ``ard_ecc_dec_chien`` and ``ard_ecc_dec_fo``) corrects
+and classifies the lines, after the syndromes, in DRAM return order (section "Correcting
+decoder" below). Both
 implement the code of the architecture specification, section "The line and the codeword":
 GF(2^8) with primitive polynomial x^8+x^4+x^3+x^2+1, alpha = x, generator roots
 alpha^1..alpha^8, shortened systematic RS(CODE_N, CODE_N-8) with CODE_N = 76 (server-rdimm) or
@@ -71,8 +74,203 @@ check-bit and address errors and random single-symbol errors: all outputs match,
 zero syndromes and every injected error gives nonzero syndromes. The committed unit testbench
 and the galois package vectors are written separately from the specification.
 
+Correcting decoder (ard_ecc_dec)
+================================
+
+Modules
+-------
+
+=========================  ==================================================================
+module                     role
+=========================  ==================================================================
+``ard_ecc_dec``            line FIFO, bypass, marks and erasure locator (stage E0), modified
+                           syndromes and residual check (ET), stage control, output
+``ard_ecc_dec_bm``         key equation: reformulated inversionless Berlekamp-Massey, two
+                           iterations per cycle, multi-cycle
+``ard_ecc_dec_chien``      errata evaluator and degree check (C1), parallel Chien search (C2)
+``ard_ecc_dec_fo``         error values (Forney) and classification, combinational
+=========================  ==================================================================
+
+Interface
+---------
+
+The port list is fixed (``i_valid``/``o_ready``, ``i_data``, ``i_syndrome``, ``i_addr``,
+``i_mark``, ``i_tag``; ``o_valid``/``i_ready``, ``o_data``, ``o_class``, ``o_addr_rx``,
+``o_err_pos``, ``o_err_num``, ``o_err_dev``, ``o_mark_used``, ``o_syndrome``, ``o_tag``).
+``o_ready`` depends on registered state only (line-FIFO room and stage E0 free), never on
+``i_ready`` or on the input line, so a caller may make ``i_valid`` depend on ``o_ready`` and
+``i_ready`` depend on ``o_class``/``o_tag``. The output holds while ``i_ready`` is low.
+
+Structure
+---------
+
+Every accepted line gets an entry of the line FIFO (8 entries of flops: data, address,
+syndromes, tag, result fields). A line with nonzero syndromes also enters the decode pipeline,
+which carries only the syndromes, the marks and the entry index; the data never moves through
+the pipeline. The pipeline's last stage writes its result into the line's entry (corrections
+XORed onto the stored data and address, class and report fields). The FIFO head leaves when it
+is clean or decoded. A clean line that finds the decoder empty goes from input to output in the
+same cycle (bypass); when it is not taken it is kept in the FIFO and offered again.
+
+The decode pipeline is in order and never stalls behind the output (its results land in their
+entries), so only the key-equation stage holds lines behind it.
+
+====  ========================================================================================
+E0    marks: mark *k* is applied when valid and its device index is below ``NUM_DEV``; at x8
+      only mark 0; a second mark naming the first one's device is ignored. Erasure locator
+      Gamma = Gamma_a x Gamma_b, each the constant locator of one marked device (product of
+      (1 + alpha^p x) over its positions, a table indexed by the device), 1 when unused: 25
+      general multiplies at x4, none at x8. f = 4 per x4 mark, 8 for the x8 mark.
+ET    modified syndromes T = Gamma S mod x^8 (36 general multiplies); residual = any of
+      T_f..T_7 nonzero (none at f = 8).
+BM    loaded from ET with d = theta = (T_f, .., T_7, 0..), lambda = b = Gamma, gamma = 1, k = 0,
+      and 8 - f iterations when f = 0 or the residual is nonzero (slow path), none for erasures
+      only (the stage then holds Gamma for one cycle). A line without marks loads straight
+      from E0 (d = S, lambda = 1) when ET is empty. Two iterations per cycle, the first two in
+      the load cycle. Result: the errata locator Lambda = sigma x Gamma (not monic).
+C1    Omega = Lambda S mod x^8 (36 general multiplies), degree of Lambda (highest nonzero
+      coefficient) and the capacity check deg <= 4 + f/2 (2e + f <= 8).
+C2    at every position p = 0..CODE_N-1 (76 or 44, all in parallel): Lambda_odd(alpha^-p),
+      the root test Lambda_even = Lambda_odd, and alpha^-p Omega(alpha^-p); each term a
+      constant multiplier, one XOR tree per output bit.
+FO    values e_p = alpha^-p Omega(alpha^-p) / Lambda_odd(alpha^-p) (Forney with first root
+      alpha^1, since Lambda'(X^-1) = X Lambda_odd(X^-1)) at data and address positions: inverse
+      by a 256-entry table and one general multiply per position; root count, position sets,
+      class, corrections; written into the entry at the end of the cycle.
+====  ========================================================================================
+
+The key equation uses the reformulated inversionless Berlekamp-Massey recursion, where the
+discrepancy is the constant term of a discrepancy polynomial updated beside the locator:
+with delta = d[0],
+d'[i] = gamma d[i+1] + delta theta[i], lambda' = gamma lambda + delta x b; when delta is nonzero
+and k >= 0: theta' = d/x, b' = lambda, gamma' = delta, k' = -k-1; otherwise theta' = theta,
+b' = x b, k' = k+1. Loading lambda = b = Gamma and d = theta = T shifted down by f makes it an
+errors-and-erasures decoder (every lambda stays a multiple of Gamma, so the erasure positions
+are always roots). No division is needed before the Forney stage, and no divide operator is
+used anywhere: the only inverse is the table of C2/FO.
+
+Per-cycle budget
+----------------
+
+Estimated logic levels (2-input gates) per stage, for 2500 ps at the ASAP7 slow corner
+(about 40 to 48 such levels fit a cycle, from the syndrome unit's measured paths). A general
+GF(2^8) multiply is one AND level and a 3-level XOR tree after a 3-level linear pre-map of one
+operand (about 7 levels); a constant multiply is one XOR tree per bit.
+
+=====  ===========================================================================  ========
+stage  critical path                                                                levels
+=====  ===========================================================================  ========
+E0     input, device table select (5), Gamma_a x Gamma_b (7 + 3), E0 registers        ~15
+ET     T = Gamma S: multiply (7) + XOR tree of up to 8 products (3)                   ~10
+BM     load select (2) + two iterations, each multiply (7) + add (1) + select (1),
+       plus buffering of delta's fanout (2 x 3)                                       ~26
+C1     Omega: multiply (7) + tree (3); degree priority and compare in parallel        ~10
+C2     buffering of the coefficients to 76 positions (4) + constant-multiply trees
+       over 72 or 64 bits (6) + root comparison (4)                                   ~14
+FO     inverse table (~8) + multiply (7) + zero test (3) + class (5) + entry write
+       select (2); the 76-bit root count beside it (~18)                              ~25
+out    FIFO head select (3:1 of 8 entries) or bypass; clean test of the syndromes (3)  ~8
+=====  ===========================================================================  ========
+
+The measured figures of the unit synthesis are in doc/units/synthesis.rst.
+
+Latency and throughput
+----------------------
+
+Cycles added to a line compared with a clean line at the same place, no older line in the
+decoder (measured in the scratch bench, below):
+
+=========================================  =========  ==========================================
+line                                       added      throughput
+=========================================  =========  ==========================================
+clean (all syndromes zero)                 0          one per cycle
+erasures only (marks, residual zero)       6          one per cycle (E0, ET, BM, C1, C2, FO)
+slow path with one x4 mark (f = 4)         7          one per 2 cycles (4 iterations)
+slow path without marks (f = 0)            8          one per 4 cycles (8 iterations)
+=========================================  =========  ==========================================
+
+A line in the slow path holds the lines behind it (they wait in the line FIFO, clean ones
+included, because lines leave in the order they entered). Once it has left, the clean lines
+behind it leave one per cycle from the FIFO; decoded lines behind it follow at the rate of
+their own path. Several lines are in flight: up to one in each of E0, ET, BM, C1, C2, and up to
+8 in the FIFO. ``o_ready`` falls when the FIFO is full or when E0 holds a line that cannot
+move on (ET full and the BM stage busy); the caller keeps the lines meanwhile (in the read
+return path, the holding FIFO).
+
+Correction policy as implemented
+--------------------------------
+
+With E = the roots of Lambda outside the erasure positions and f the erasure positions of the
+applied marks:
+
+=====  ============================================================================  ==========
+order  condition                                                                     class
+=====  ============================================================================  ==========
+1      all syndromes zero                                                            ERR_NONE
+2      deg Lambda > 4 + f/2, or roots at positions 0..CODE_N-1 not equal to          ERR_UE
+       deg Lambda, or a located position of E with a zero value
+3      E is exactly the four address positions, all four values 0xFF, and no other   ERR_POISON
+       position (erasures included) has a nonzero value
+4      any position of E is an address position                                      ERR_ADDR
+5      E within one device (check-symbol positions count for the device holding the  ERR_CE
+       check pins), or E empty with marks applied (erasure-only correction)
+6      otherwise (E in two or more devices, or E empty without marks)                ERR_UE
+=====  ============================================================================  ==========
+
+* ``o_data``: corrected for ERR_CE (values XORed at the located data positions and the erasure
+  positions; check-symbol positions need no change); received otherwise.
+* ``o_addr_rx``: ``i_addr`` XOR the values at A0..A3 for ERR_ADDR and ERR_POISON; ``i_addr``
+  otherwise.
+* ``o_err_pos``: for ERR_CE, ERR_ADDR and ERR_POISON the positions with a nonzero value (located
+  errors and erasure positions whose symbols changed); zero for ERR_NONE and ERR_UE.
+  ``o_err_num`` counts its bits (at most 8).
+* ``o_err_dev``: for ERR_CE the device of E; for an erasure-only correction the marked device
+  whose symbols changed (mark 0 when both did); zero otherwise.
+* ``o_mark_used``: the marks applied to a decoded line; zero for a clean line (no decode).
+* With f = 8 there is no residual check: any nonzero syndrome pattern is solved into the
+  marked positions (a pattern outside them is miscorrected: outside the policy).
+
+Mark sampling
+-------------
+
+The decoder samples ``i_mark`` in the cycle it accepts a line (``i_valid`` and ``o_ready``) and
+computes the erasure locator from that value in the same cycle (stage E0). The sampled marks
+travel with the line to the last stage, where the erasure positions and ``o_mark_used`` are
+decoded from the same copy, so a change of the marks never splits a line: a line uses either
+the old or the new marks in every stage. A device marked between a read's issue and its decode
+is therefore applied to that read if the mark is set no later than the cycle the line enters the
+decoder; a mark set later applies from the next line on. Clean lines do not use marks.
+
+Decisions where the specification was silent
+---------------------------------------------
+
+* The line FIFO holds 8 lines (flops, about 6,000 bits with the read return path's tag), the
+  depth that lets the erasure path run at one line per cycle with its 6-cycle latency.
+* Values are computed at the data and address positions only; check-symbol positions need only
+  the zero test of the evaluator.
+* The root count is compared with the actual degree of Lambda (highest nonzero coefficient).
+* Without marks, a line with nonzero syndromes and no located error is ERR_UE.
+
+Verification of the decoder
+---------------------------
+
+Scratch bench (not committed, in the build folder): a Python script draws random lines of both
+configurations, encodes them with the galois package's systematic RS(255, 247) encoder
+(shortened, address folded), injects errors per scenario (clean; 1..(8-f)/2 symbol errors in
+one unmarked device; erasure-only with 1 or 2 marks; address errors; poison; one error in each
+of two devices; 3 to 9 random symbol errors) and writes the received line, syndromes, marks,
+the expected class and the expected line and address. In-policy scenarios take their expected
+class and data from the injected pattern (galois codeword); beyond-policy ones from a
+throwaway Python model of the same algorithm. A SystemVerilog bench drives ``ard_ecc_dec`` of
+both configurations with random input gaps and random ``i_ready`` and checks class, data,
+received address, syndromes, order and ``o_err_num``. Runs: 1,500 random lines per configuration
+with backpressure, 0 mismatches; 300 erasure-only lines per configuration back to back, 0
+input stall cycles (one line per cycle); 200 slow-path lines without marks back to back, one
+line per 4 cycles; isolated lines: latencies 0 / 6 / 7 / 8 as in the table above. The committed
+unit testbench of the decoder is written separately from the specification.
+
 Not yet built
 =============
 
-The erasure path and the slow-path decoder (key equation, Chien search, error values) that
-consume the syndromes.
+* Nothing of the decoder's function; the marks are tied to "none" in the top level until the
+  error log drives them.

@@ -7,18 +7,22 @@ Function
 
 ``ard_rdret`` takes the DFI read data of every issued read at the programmed latency, checks
 ``dfi_rddata_valid`` against the expected phases, computes the syndromes with the expected line
-address folded in while the line is moved, and hands each line in DRAM return order to its
-reorder-buffer slot, to the write path's RMW merge, or back to the read queue for a retry. It
+address folded in while the line is moved, corrects and classifies it in the decoder
+(``ard_ecc_dec``, doc/units/ecc.rst) and hands each line in DRAM return order to its
+reorder-buffer slot, to the write path's RMW merge, to the scrub unit, or back to the read queue
+for a retry. It
 also puts forwarded lines from the write buffer into the reorder buffer and returns one
 read-return credit per line passed on.
 
 =====================  ======================================================================
 module                 role
 =====================  ======================================================================
-``ard_rdret``          tag FIFO, capture, syndromes (``ard_ecc_syn``), classification, output
-                       actions, retry counts, forwarded lines, credits, events
+``ard_rdret``          tag FIFO, capture, syndromes (``ard_ecc_syn``), decoder
+                       (``ard_ecc_dec``), output actions, retry counts, forwarded lines,
+                       credits, events, decoder report
 ``ard_rdret_hold``     in-order holding FIFO (1R1W RAM of ``RD_RET_CREDITS`` lines with a
-                       bypass): the boundary where the slow-path decoder will join
+                       bypass) in front of the decoder: it keeps the lines while the decoder's
+                       ``o_ready`` is low
 =====================  ======================================================================
 
 Interfaces and handshakes
@@ -28,8 +32,20 @@ Interfaces and handshakes
   answer (kind, port, slot, RMW write-queue entry, address parity) is registered into the tag
   FIFO in the same cycle together with the command's line address. The command address parity
   is compared with the entry's address parity here.
-* DFI read data: never backpressured. ``RD_RET_CREDITS`` (16) covers the tag FIFO, the capture
-  stage and the holding FIFO; asserted: lines between issue and hand-off never exceed it.
+* DFI read data: never backpressured. ``RD_RET_CREDITS`` (16) covers every line between issue
+  and hand-off: the tag FIFO, the capture stage, the holding FIFO and the decoder (its line
+  FIFO and pipeline); asserted: lines between issue and hand-off never exceed it. The holding
+  FIFO has ``RD_RET_CREDITS`` lines, so it cannot overflow however long the decoder holds lines;
+  the credit count is unchanged (a slow-path line holds its credit up to 8 cycles longer).
+* ``i_dev_mark``: the marked devices (error log); the decoder samples them when a line enters
+  it (doc/units/ecc.rst, "Mark sampling").
+* ``o_dec_report`` / ``o_dec_data``: one report per line handed off (``valid`` for one cycle, in
+  the cycle of the hand-off, retries included): class, kind, port, slot, read-queue entry,
+  retries of the entry before this decode (decode and valid retries added, saturated at 15),
+  ``last`` (the entry retires), expected and reconstructed address, syndromes, positions,
+  their number, device, marks applied; ``o_dec_data`` is the corrected line (the received line
+  for ADDR, POISON and UE). Scrub-kind lines are retired here and never held; the scrub unit
+  takes them from this report.
 * Reorder buffer: ``o_rob_wr_valid[port]``, slot, data, err; always accepted; one line per
   cycle. Lines from DRAM first; a forwarded line (``i_fwd_*``, valid/ready) goes in a cycle when
   the DRAM side does not write (``o_fwd_ready`` low otherwise).
@@ -37,13 +53,13 @@ Interfaces and handshakes
   holding FIFO, within the credits.
 * Read queue: ``o_rq_retire_*`` when a line is answered (reorder buffer, RMW, scrub dropped),
   ``o_rq_retry_*`` when it is sent back for a retry; the two never coincide.
-* ``o_rd_credit_return``: one pulse per line leaving the holding FIFO (answered or retried).
+* ``o_rd_credit_return``: one pulse per line handed off by the decoder (answered or retried).
 * Events: ``o_rd_valid_err`` (registered) when a phase's valid differs from the expectation;
-  ``o_rd_beats`` = 2 x valid phases (registered); ``o_ecc_ue`` on a line answered with an error
-  because of nonzero syndromes or an address-parity mismatch after its retries; ``o_err_*``
-  reports every line with an error (class ``ERR_PEND`` when it is retried, ``ERR_UE`` when it is
-  answered with an error) with its expected address and syndromes. ``o_ecc_ce`` and
-  ``o_ecc_addr`` stay low until the slow path exists.
+  ``o_rd_beats`` = 2 x valid phases (registered); ``o_ecc_ce`` on each CE line handed off with
+  its corrected data; ``o_ecc_addr`` on each ADDR decode (retried or not); ``o_ecc_ue`` on a line
+  answered with an error after its retries (ADDR, UE, address-parity mismatch) or at once
+  (POISON); ``o_err_*`` reports every line whose report class is not ERR_NONE, with its class,
+  expected address and syndromes.
 
 Pipeline
 ========
@@ -62,46 +78,76 @@ T+1        (``sp > 0``) phases ``0..sp-1`` complete the line
 X (last)   capture: the line is assembled (pair *j* from phase ``j+sp`` of the previous cycle
            or phase ``j+sp-4`` of this one), the syndromes are computed from it in parallel
            (one registered stage) and the line, tag and valid check are registered
-X+1        classification; with an empty holding FIFO the line goes out in this cycle
-           (reorder-buffer write, RMW, retry), otherwise it queues in order
+X+1        a clean line with an empty holding FIFO and an empty decoder goes out in this cycle
+           (reorder-buffer write, RMW, retry); otherwise it queues in order in the holding
+           FIFO or the decoder. A line with nonzero syndromes leaves the decoder 6 (erasures
+           only), 7 (slow path, one x4 mark) or 8 (slow path, no marks) cycles later
 =========  =================================================================================
 
 Latency: last data phase in cycle X, reorder-buffer write in X+1 for a clean line (measured 1
-cycle in the bench whenever nothing queues ahead). A queued line leaves at the earliest two
-cycles after its write into the holding FIFO.
+cycle in the bench whenever nothing queues ahead). A queued line leaves the holding FIFO at the
+earliest two cycles after its write; the decoder adds no cycle to a clean line that finds it
+empty.
 
 Valid check: each cycle the expected mask is the head's phases ``sp..3`` (when due) OR the tail
-read's phases ``0..sp-1``. A missing valid on an expected phase marks that read's line (it is
-answered with an error: SLVERR or RMW UE, no retry, never shifted onto the next read); a valid on
-an unexpected phase raises only the fault event. Bursts do not overlap (asserted), so at most
+read's phases ``0..sp-1``. A missing valid on an expected phase marks that read's line (never
+shifted onto the next read); the line goes through the decoder as clean (its syndromes forced
+to zero, its data unused) and is retried, see below; a valid on an unexpected phase raises only
+the fault event. Bursts do not overlap (asserted), so at most
 one read starts and one completes per cycle.
 
-Classification (fast path only)
-===============================
+Output actions
+==============
 
-========================================  =================================================
-line                                      action
-========================================  =================================================
-valid check failed                        answered with an error (SLVERR / RMW UE), retire
-``ecc_en`` = 0, or zero syndromes and     clean: reorder slot (``err`` = 0) or RMW merge;
-matching address parity                   scrub reads are retired without a destination
-nonzero syndromes or address-parity       pending decode: retry (``o_rq_retry``) while the
-mismatch, ``ecc_en`` = 1                  entry's retry count is below ``retry_max``, else
-                                          answered with an error and retired
-========================================  =================================================
+From the decoder's class and the line's tag (``verr``: a missing valid; ``addr_err``: command
+address parity differs from the read entry's, counted only with ``ecc_en``):
 
-A line with nonzero syndromes is never answered OKAY (asserted). Retry counts are kept here per
-read-queue entry (4 bits), incremented by each retry and cleared when the entry is answered.
+==================================  ==============================  ============================
+line                                action                          report class
+==================================  ==============================  ============================
+``verr``                            retry while the entry's valid   ERR_UE
+                                    retry count < ``retry_max``,
+                                    then error (SLVERR / RMW UE)
+POISON                              error at once (SLVERR / RMW     ERR_POISON
+                                    UE, the RMW line written
+                                    poisoned), no retry
+ADDR, UE, or ``addr_err``           retry while the entry's decode  decoder class (ERR_UE for
+                                    retry count < ``retry_max``,    ``addr_err`` on a CLEAN or
+                                    then error                      CE line)
+CLEAN (``ecc_en`` = 0 included),    delivered: reorder slot (err    ERR_NONE / ERR_CE
+CE                                  0), RMW merge of the (corrected)
+                                    old line, scrub retire
+==================================  ==============================  ============================
+
+Scrub-kind lines are retired in every case (retries are sent back like any other) and never
+held. A retry sends the entry back to the read queue (``o_rq_retry``), which reissues it with a
+row reopen. Retry counts are kept here per read-queue entry, 4 bits each: decode retries and
+valid retries separately, each incremented by its own kind of retry and both cleared when the
+entry retires.
+
+Missing read-data valid: a read whose RD the DRAM ignored after a CA parity error, or that the
+command monitor blocked, returns no data; its line is retried up to ``retry_max`` times with its
+own count (so a CA-parity recovery does not use up the decode retries of the same read), then
+answered SLVERR (RMW: written poisoned). The ALERT_n recovery relies on this rule: the reads of
+the alert window that returned no data are reissued by the read queue.
+
+No line is answered OKAY (reorder write with ``err`` 0, or RMW line without ``ue``) unless its
+valids were complete and, with ``ecc_en``, its command address parity matched and it is CLEAN
+with zero syndromes or CE (assertion ``a_no_okay_dirty``).
 
 Decisions where the specification was silent
 =============================================
 
 * The command's line address, not a stored copy, is folded into the syndromes; its parity is
-  checked against the read entry's stored address parity, and a mismatch is handled like
-  nonzero syndromes (retried, then an error).
+  checked against the read entry's stored address parity, and a mismatch is handled like an
+  uncorrectable line (retried, then an error).
+* The decoder sits behind the holding FIFO: the FIFO keeps the lines while the decoder's
+  ``o_ready`` is low, and ``o_ready`` depends only on the decoder's registered state, so the
+  hold FIFO's bypass and the decoder's bypass chain without a combinational loop.
 * With ``ecc_en`` = 0 every line with a correct valid pattern is clean, including the
   address-parity check.
-* Scrub reads are retired without a destination until the scrub unit exists.
+* Scrub reads are retired here; their data and class go to the scrub unit on
+  ``o_dec_report`` / ``o_dec_data``.
 * ``out_ready`` of the holding FIFO depends on the line (RMW or not) and ``i_rmw_ready``, not on
   its own valid, so the FIFO offers a bypassed line only in the cycle it is taken and valid never
   falls before a handshake.
@@ -111,10 +157,11 @@ Timing
 ======
 
 Capture: DFI input through a 4:1 phase multiplexer into the syndrome XOR trees (about 300
-inputs, 9 levels) and the capture register. Classification is a few gates on registered flags;
-the output multiplexer (holding FIFO or capture register, then DRAM line or forwarded line)
-drives the reorder buffer's write port directly; the retry count is a 4-bit 64:1 read and
-compare.
+inputs, 9 levels) and the capture register. Output: holding FIFO or capture register, then
+the decoder's line FIFO head or bypass (a 64-bit zero test of the syndromes selects it), then
+the output actions (a few gates on the class and the tag) and the DRAM line or forwarded line
+multiplexer into the reorder buffer's write port; the retry counts are two 4-bit 64:1 reads and
+compares. The decoder's own stages are described in doc/units/ecc.rst.
 
 Verification
 ============
@@ -137,7 +184,5 @@ run.
 Not yet built
 =============
 
-* The erasure path and the slow-path decoder: until they exist, a line with nonzero syndromes
-  is retried and then answered SLVERR; ``ERR_CE``, ``ERR_ADDR`` and ``ERR_POISON`` are not
-  produced and no data is corrected.
-* Lines of scrub reads are dropped (no scrub unit).
+* The marks are tied to "none" in the top level until the error log drives ``dev_mark``;
+  ``dec_report`` and ``dec_data`` have no consumer yet (error log, scrub unit).

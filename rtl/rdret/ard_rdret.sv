@@ -2,17 +2,20 @@
 // Function: tag FIFO of issued reads (entry, kind, port, slot, RMW entry, address parity check,
 // expected phases); capture of the 8 beats of each read at lat = ph + trddata_en + tphy_rdlat
 // phases after the start of the cycle after the RD (cycle c+1+lat/4, phase lat%4), across
-// controller-cycle boundaries, checked against dfi_rddata_valid (a missing or extra valid is a
-// fault and the line is answered with an error, never shifted); syndromes with the expected
-// line address folded in, computed in the capture stage; an in-order holding FIFO (the decoder
-// boundary, ard_rdret_hold); clean lines to their reorder slot or the RMW merge; lines with
-// nonzero syndromes (no slow path yet) retried up to retry_max times, then SLVERR or RMW UE;
-// forwarded lines from the write buffer to the reorder slot when the port is free.
+// controller-cycle boundaries, checked against dfi_rddata_valid (a missing valid marks the
+// line, never shifts it); syndromes with the expected line address folded in, computed in the
+// capture stage; an in-order holding FIFO (ard_rdret_hold); the correcting decoder
+// (ard_ecc_dec, marks sampled when a line enters it); output actions: clean and corrected
+// lines to their reorder slot, the RMW merge or the scrub unit; ADDR and UE lines and lines
+// with a missing valid retried up to retry_max times (separate counts), then SLVERR or RMW UE;
+// POISON at once SLVERR or RMW UE; forwarded lines from the write buffer to the reorder slot.
 // Latency: last data phase in cycle X: capture and syndromes registered at the end of X, the
-// reorder-buffer write (o_rob_wr_*) in X+1 for a clean line with an empty holding FIFO.
+// reorder-buffer write (o_rob_wr_*) in X+1 for a clean line with nothing queued ahead; a
+// decoded line 6 (erasures only) to 8 (slow path) cycles later.
 // Handshakes: DFI read data is never backpressured (the scheduler's RD_RET_CREDITS cover the
-// tag FIFO, the capture stage and the holding FIFO; asserted); reorder-buffer fill always
-// accepted; forwarded lines and RMW lines valid/ready; one credit return per line passed on.
+// tag FIFO, the capture stage, the holding FIFO and the decoder; asserted); reorder-buffer fill
+// always accepted; forwarded lines and RMW lines valid/ready; scrub lines never held; one
+// credit return and one decoder report per line handed off.
 module ard_rdret
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -27,6 +30,8 @@ module ard_rdret
   input  dfi_cfg_t                                  i_dfi,
   input  ecc_cfg_t                                  i_ecc,
   // verilator lint_on UNUSEDSIGNAL
+  // Devices marked failed (error log), sampled by the decoder when a line enters it
+  input  dev_mark_t                                 i_dev_mark,
   // Issued column commands (the scheduler's registered output)
   input  col_cmd_t                                  i_col_cmd,
   // Read-queue entry lookup
@@ -73,7 +78,10 @@ module ard_rdret
   output logic                                      o_ecc_ue,
   output logic                                      o_ecc_addr,
   output logic                                      o_rd_valid_err,
-  output logic [3:0]                                o_rd_beats        // data beats this cycle
+  output logic [3:0]                                o_rd_beats,       // data beats this cycle
+  // Decoder report and line, one per line handed off (error log, scrub unit, fault collector)
+  output dec_report_t                               o_dec_report,
+  output logic [CFG.LINE_W-1:0]                     o_dec_data        // corrected line
 );
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
@@ -91,7 +99,7 @@ module ard_rdret
   localparam int unsigned TS_W = 6;  // cycle stamp of the first data cycle
   localparam int unsigned OFS_W = 5;  // RD to first data cycle, 1..31
   localparam int unsigned MAX_LAT = 4 * 30 + 3;  // lat/4 + 1 <= 31
-  localparam int unsigned CNT_W = 4;  // retry count (retry_max is 4 bits)
+  localparam int unsigned CNT_W = RETRY_W;  // retry count (retry_max is 4 bits)
 
   typedef struct packed {
     logic [RIW-1:0]             qidx;
@@ -109,17 +117,22 @@ module ard_rdret
     logic [TS_W-1:0]            due;       // first data cycle
   } tag_t;
 
+  // What the decoder carries with a line (its tag).
+  typedef struct packed {
+    logic [RIW-1:0]             qidx;
+    rd_kind_e                   kind;
+    logic [CFG.PORT_W-1:0]      port;
+    logic [CFG.SLOT_W-1:0]      slot;
+    logic [CFG.WQ_IDX_W-1:0]    wq_idx;
+    line_addr_t                 addr;
+    logic                       verr;      // missing dfi_rddata_valid on its phases
+    logic                       addr_err;  // command address parity differs (ecc_en)
+  } dec_tag_t;
+
   // A captured line on its way through the holding FIFO.
   typedef struct packed {
-    logic [RIW-1:0]                      qidx;
-    rd_kind_e                            kind;
-    logic [CFG.PORT_W-1:0]               port;
-    logic [CFG.SLOT_W-1:0]               slot;
-    logic [CFG.WQ_IDX_W-1:0]             wq_idx;
-    line_addr_t                          addr;
-    logic                                verr;     // missing dfi_rddata_valid on its phases
-    logic                                pend;     // needs decode: nonzero syndromes, parity
-    logic [NUM_CHECK_SYM-1:0][SYM_W-1:0] syndrome;
+    dec_tag_t                            tag;
+    logic [NUM_CHECK_SYM-1:0][SYM_W-1:0] syndrome;  // zero with ecc_en low or verr
     logic [LINE_W-1:0]                   data;
   } line_t;
 
@@ -300,7 +313,10 @@ module ard_rdret
   // Syndromes beside the data move, one registered stage.
   logic                                syn_valid;
   logic [NUM_CHECK_SYM-1:0][SYM_W-1:0] syn;
+  // verilator lint_off UNUSEDSIGNAL
+  // (the decoder tests the syndromes itself)
   logic                                syn_nonzero;
+  // verilator lint_on UNUSEDSIGNAL
 
   ard_ecc_syn #(
     .CFG(CFG)
@@ -339,24 +355,25 @@ module ard_rdret
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Decoder boundary: classification (fast path only) and the in-order holding FIFO
+  // Holding FIFO and decoder. A line with a missing valid goes through the decoder as clean
+  // (its data is not used); so does every line with ecc_en low.
   // ---------------------------------------------------------------------------------------------
   line_t cap_line;
-  line_t out_line;
-  logic  out_valid;
-  logic  out_ready;
+  line_t hold_line;
+  logic  hold_valid;
+  logic  hold_ready;
 
   always_comb begin
-    cap_line.qidx     = cap_tag_r.qidx;
-    cap_line.kind     = cap_tag_r.kind;
-    cap_line.port     = cap_tag_r.port;
-    cap_line.slot     = cap_tag_r.slot;
-    cap_line.wq_idx   = cap_tag_r.wq_idx;
-    cap_line.addr     = cap_tag_r.addr;
-    cap_line.verr     = cap_verr_r;
-    cap_line.pend     = i_ecc.ecc_en && (syn_nonzero || cap_tag_r.addr_err);
-    cap_line.syndrome = syn;
-    cap_line.data     = cap_data_r;
+    cap_line.tag.qidx     = cap_tag_r.qidx;
+    cap_line.tag.kind     = cap_tag_r.kind;
+    cap_line.tag.port     = cap_tag_r.port;
+    cap_line.tag.slot     = cap_tag_r.slot;
+    cap_line.tag.wq_idx   = cap_tag_r.wq_idx;
+    cap_line.tag.addr     = cap_tag_r.addr;
+    cap_line.tag.verr     = cap_verr_r;
+    cap_line.tag.addr_err = i_ecc.ecc_en && cap_tag_r.addr_err;
+    cap_line.syndrome     = (i_ecc.ecc_en && !cap_verr_r) ? syn : '0;
+    cap_line.data         = cap_data_r;
   end
 
   ard_rdret_hold #(
@@ -367,83 +384,166 @@ module ard_rdret
     .i_rst_n (i_rst_n),
     .i_valid (cap_valid_r),
     .i_data  (cap_line),
-    .o_valid (out_valid),
-    .i_ready (out_ready),
-    .o_data  (out_line)
+    .o_valid (hold_valid),
+    .i_ready (hold_ready),
+    .o_data  (hold_line)
+  );
+
+  logic                                out_valid;
+  logic                                out_ready;
+  logic [LINE_W-1:0]                   out_data;
+  err_class_e                          out_class;
+  line_addr_t                          out_addr_rx;
+  logic [MAX_CODE_LEN-1:0]             out_err_pos;
+  logic [3:0]                          out_err_num;
+  logic [DEV_IDX_W-1:0]                out_err_dev;
+  logic [MAX_MARKS-1:0]                out_mark_used;
+  logic [NUM_CHECK_SYM-1:0][SYM_W-1:0] out_syndrome;
+  dec_tag_t                            out_tag;
+
+  ard_ecc_dec #(
+    .CFG   (CFG),
+    .TAG_W ($bits(dec_tag_t))
+  ) u_dec (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_valid     (hold_valid),
+    .o_ready     (hold_ready),
+    .i_data      (hold_line.data),
+    .i_syndrome  (hold_line.syndrome),
+    .i_addr      (hold_line.tag.addr),
+    .i_mark      (i_dev_mark),
+    .i_tag       (hold_line.tag),
+    .o_valid     (out_valid),
+    .i_ready     (out_ready),
+    .o_data      (out_data),
+    .o_class     (out_class),
+    .o_addr_rx   (out_addr_rx),
+    .o_err_pos   (out_err_pos),
+    .o_err_num   (out_err_num),
+    .o_err_dev   (out_err_dev),
+    .o_mark_used (out_mark_used),
+    .o_syndrome  (out_syndrome),
+    .o_tag       (out_tag)
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Output: reorder slot, RMW merge, retry, retire, credit, error report
+  // Output: reorder slot, RMW merge, scrub, retry, retire, credit, reports
   // ---------------------------------------------------------------------------------------------
-  logic [CFG.RDQ_DEPTH-1:0][CNT_W-1:0] retry_cnt_r;
-  logic [CFG.RDQ_DEPTH-1:0][CNT_W-1:0] retry_cnt_nxt;
-  logic out_clean;
+  // Retry counts per read-queue entry: decode retries (ADDR, UE, address parity) and retries
+  // of a missing read-data valid, each limited to retry_max, both cleared at the retire.
+  logic [CFG.RDQ_DEPTH-1:0][CNT_W-1:0] ecc_cnt_r;
+  logic [CFG.RDQ_DEPTH-1:0][CNT_W-1:0] ecc_cnt_nxt;
+  logic [CFG.RDQ_DEPTH-1:0][CNT_W-1:0] verr_cnt_r;
+  logic [CFG.RDQ_DEPTH-1:0][CNT_W-1:0] verr_cnt_nxt;
+  logic [CNT_W-1:0] out_ecc_cnt;
+  logic [CNT_W-1:0] out_verr_cnt;
+  logic [CNT_W:0]   out_retries;
+  logic out_poison;
+  logic out_bad;       // ADDR, UE or address-parity mismatch: retry, then fail
+  logic out_ok;        // deliverable: clean or corrected
   logic out_retry;
   logic out_fail;
   logic out_to_rob;
   logic out_to_rmw;
   logic out_fire;
   logic fwd_fire;
+  err_class_e rep_class;
 
   always_comb begin
-    out_clean  = !out_line.verr && !out_line.pend;
-    out_retry  = !out_line.verr && out_line.pend
-              && (retry_cnt_r[out_line.qidx] < i_ecc.retry_max);
-    out_fail   = !out_clean && !out_retry;
-    // out_ready depends on the line, not on out_valid (the holding FIFO's bypass needs that)
-    out_ready  = (out_line.kind != RD_KIND_RMW) || out_retry || i_rmw_ready;
-    out_to_rob = out_valid && (out_line.kind == RD_KIND_PORT) && !out_retry;
-    out_to_rmw = out_valid && (out_line.kind == RD_KIND_RMW) && !out_retry;
-    out_fire   = out_valid && out_ready;
-    fwd_fire   = i_fwd_valid && !out_to_rob;
+    out_ecc_cnt  = ecc_cnt_r[out_tag.qidx];
+    out_verr_cnt = verr_cnt_r[out_tag.qidx];
+    out_poison   = !out_tag.verr && (out_class == ERR_POISON);
+    out_bad      = !out_tag.verr && !out_poison
+                && (out_tag.addr_err || (out_class == ERR_ADDR) || (out_class == ERR_UE));
+    out_ok       = !out_tag.verr && !out_poison && !out_bad;
+    out_retry    = out_tag.verr ? (out_verr_cnt < i_ecc.retry_max)
+                                : (out_bad && (out_ecc_cnt < i_ecc.retry_max));
+    out_fail     = !out_ok && !out_retry;
+    // out_ready depends on the line, not on out_valid (the decoder's bypass needs that)
+    out_ready    = (out_tag.kind != RD_KIND_RMW) || out_retry || i_rmw_ready;
+    out_to_rob   = out_valid && (out_tag.kind == RD_KIND_PORT) && !out_retry;
+    out_to_rmw   = out_valid && (out_tag.kind == RD_KIND_RMW) && !out_retry;
+    out_fire     = out_valid && out_ready;
+    fwd_fire     = i_fwd_valid && !out_to_rob;
+    // a line with a missing valid, or one whose command address parity failed, reports UE
+    rep_class    = (out_tag.verr || (out_tag.addr_err && ((out_class == ERR_NONE)
+                || (out_class == ERR_CE)))) ? ERR_UE : out_class;
+    out_retries  = {1'b0, out_ecc_cnt} + {1'b0, out_verr_cnt};
   end
 
   // Reorder buffer: DFI data first, forwarded lines in the free cycles.
   always_comb begin
     o_rob_wr_valid = '0;
     if (out_to_rob) begin
-      o_rob_wr_valid[out_line.port] = 1'b1;
+      o_rob_wr_valid[out_tag.port] = 1'b1;
     end else if (fwd_fire) begin
       o_rob_wr_valid[i_fwd_port] = 1'b1;
     end
-    o_rob_wr_slot = out_to_rob ? out_line.slot : i_fwd_slot;
-    o_rob_wr_data = out_to_rob ? out_line.data : i_fwd_data;
+    o_rob_wr_slot = out_to_rob ? out_tag.slot : i_fwd_slot;
+    o_rob_wr_data = out_to_rob ? out_data : i_fwd_data;
     o_rob_wr_err  = out_to_rob ? out_fail : i_fwd_err;
     o_fwd_ready   = !out_to_rob;
   end
 
   assign o_rmw_valid        = out_to_rmw;
-  assign o_rmw_idx          = out_line.wq_idx;
-  assign o_rmw_data         = out_line.data;
+  assign o_rmw_idx          = out_tag.wq_idx;
+  assign o_rmw_data         = out_data;
   assign o_rmw_ue           = out_fail;
   assign o_rq_retire_valid  = out_fire && !out_retry;
-  assign o_rq_retire_idx    = out_line.qidx;
+  assign o_rq_retire_idx    = out_tag.qidx;
   assign o_rq_retry_valid   = out_fire && out_retry;
-  assign o_rq_retry_idx     = out_line.qidx;
+  assign o_rq_retry_idx     = out_tag.qidx;
   assign o_rd_credit_return = out_fire;
-  assign o_err_valid        = out_fire && !out_clean;
-  assign o_err_class        = out_retry ? ERR_PEND : ERR_UE;
-  assign o_err_addr         = out_line.addr;
-  assign o_err_syndrome     = out_line.syndrome;
-  assign o_ecc_ce           = 1'b0;  // no correction without the slow path
-  assign o_ecc_addr         = 1'b0;  // address errors are located by the slow path
-  assign o_ecc_ue           = out_fire && out_fail && out_line.pend;
+  assign o_err_valid        = out_fire && (rep_class != ERR_NONE);
+  assign o_err_class        = rep_class;
+  assign o_err_addr         = out_tag.addr;
+  assign o_err_syndrome     = out_syndrome;
+  assign o_ecc_ce           = out_fire && out_ok && (out_class == ERR_CE);
+  assign o_ecc_addr         = out_fire && !out_tag.verr && (out_class == ERR_ADDR);
+  assign o_ecc_ue           = out_fire && out_fail && !out_tag.verr;
 
-  // Retry counts per read-queue entry: one more per retry, cleared at the retire.
+  // One report per line handed off.
   always_comb begin
-    retry_cnt_nxt = retry_cnt_r;
-    if (out_fire && out_retry) begin
-      retry_cnt_nxt[out_line.qidx] = retry_cnt_r[out_line.qidx] + CNT_W'(1);
+    o_dec_report           = '0;
+    o_dec_report.valid     = out_fire;
+    o_dec_report.cls       = rep_class;
+    o_dec_report.kind      = out_tag.kind;
+    o_dec_report.port      = 2'(out_tag.port);
+    o_dec_report.slot      = 6'(out_tag.slot);
+    o_dec_report.qidx      = 6'(out_tag.qidx);
+    o_dec_report.retry     = out_retries[CNT_W] ? '1 : out_retries[CNT_W-1:0];
+    o_dec_report.last      = !out_retry;
+    o_dec_report.addr      = out_tag.addr;
+    o_dec_report.addr_rx   = out_addr_rx;
+    o_dec_report.syndrome  = out_syndrome;
+    o_dec_report.err_pos   = out_err_pos;
+    o_dec_report.err_num   = out_err_num;
+    o_dec_report.err_dev   = out_err_dev;
+    o_dec_report.mark_used = out_mark_used;
+  end
+  assign o_dec_data = out_data;
+
+  always_comb begin
+    ecc_cnt_nxt  = ecc_cnt_r;
+    verr_cnt_nxt = verr_cnt_r;
+    if (out_fire && out_retry && out_tag.verr) begin
+      verr_cnt_nxt[out_tag.qidx] = out_verr_cnt + CNT_W'(1);
+    end else if (out_fire && out_retry) begin
+      ecc_cnt_nxt[out_tag.qidx] = out_ecc_cnt + CNT_W'(1);
     end else if (out_fire) begin
-      retry_cnt_nxt[out_line.qidx] = '0;
+      ecc_cnt_nxt[out_tag.qidx]  = '0;
+      verr_cnt_nxt[out_tag.qidx] = '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retry_cnt_r <= '0;
+      ecc_cnt_r  <= '0;
+      verr_cnt_r <= '0;
     end else begin
-      retry_cnt_r <= retry_cnt_nxt;
+      ecc_cnt_r  <= ecc_cnt_nxt;
+      verr_cnt_r <= verr_cnt_nxt;
     end
   end
 
@@ -465,7 +565,9 @@ module ard_rdret
   assign o_rd_beats     = rd_beats_r;
 
 `ifndef SYNTHESIS
-  // Lines between issue and hand-off never exceed the scheduler's read-return credits.
+  // Lines between issue and hand-off (tag FIFO, capture, holding FIFO, decoder) never exceed the
+  // scheduler's read-return credits, so the holding FIFO (RD_RET_CREDITS lines) cannot overflow
+  // however long the decoder holds lines.
   int unsigned in_flight_r;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -499,10 +601,21 @@ module ard_rdret
   // One reorder-buffer write per cycle, to one port.
   a_rob_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rob_wr_valid));
-  // Never OKAY with nonzero syndromes when checking is on.
+  // Never OKAY with data that was not checked clean or corrected: with ecc_en, an OKAY reorder
+  // write or a good RMW line is a CLEAN line with zero syndromes or a CE line, with its valids
+  // and its command address parity correct.
   a_no_okay_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (out_to_rob && i_ecc.ecc_en && out_line.pend) |-> o_rob_wr_err);
+    ((out_to_rob && !o_rob_wr_err) || (out_to_rmw && !o_rmw_ue)) |-> (!out_tag.verr
+      && (!i_ecc.ecc_en || (!out_tag.addr_err
+        && (((out_class == ERR_NONE) && (out_syndrome == '0)) || (out_class == ERR_CE))))));
+  // A decoded line never carries the pending class.
+  a_no_pend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid |-> (out_class != ERR_PEND));
+  // Scrub lines are never held.
+  a_scrub_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (out_valid && (out_tag.kind == RD_KIND_SCRUB)) |-> out_ready);
   // Valid/ready stability.
   a_rmw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -724,6 +724,15 @@ module ard_ddrc
   logic                          ecc_addr;
   logic                          rd_valid_err;
   logic [3:0]                    rd_beats;
+  // Device marks applied by the decoder; the error log unit drives them (none marked until it
+  // is built).
+  dev_mark_t                     dev_mark;
+  // Decoder report and corrected line of each line handed off (error log, scrub unit, fault
+  // collector).
+  dec_report_t                   dec_report;
+  logic [CFG.LINE_W-1:0]         dec_data;
+
+  assign dev_mark = '0;
 
   ard_wrpath #(
     .CFG(CFG)
@@ -779,6 +788,7 @@ module ard_ddrc
     .i_rst_n            (rst_n),
     .i_dfi              (cfg.dfi),
     .i_ecc              (cfg.ecc),
+    .i_dev_mark         (dev_mark),
     .i_col_cmd          (col_cmd),
     .o_lookup_idx       (rq_lookup_idx),
     .i_lookup_kind      (rq_lookup_kind),
@@ -816,7 +826,9 @@ module ard_ddrc
     .o_ecc_ue           (ecc_ue),
     .o_ecc_addr         (ecc_addr),
     .o_rd_valid_err     (rd_valid_err),
-    .o_rd_beats         (rd_beats)
+    .o_rd_beats         (rd_beats),
+    .o_dec_report       (dec_report),
+    .o_dec_data         (dec_data)
   );
 
   // ---------------------------------------------------------------------------------------------
