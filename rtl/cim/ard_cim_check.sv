@@ -1,0 +1,374 @@
+// ard_cim_check: the checks and the blocking of the command integrity monitor.
+// Function: checks the row and the column command of this cycle against the registered shadow
+// state (ard_cim_state) and against each other (in phase order: the later command sees the
+// earlier one as issued only if the earlier one is not blocked), reports the first violated
+// rule of each (doc/units/cim.rst, "Rules"), and with blocking on clears the valid of a
+// violating command. A column command on the phase of a row command is not on the bus (the
+// row command takes the phase in ard_dfi_cmd): o_col_bus is the column command as the DRAM
+// gets it, for the shadow state.
+// Latency: combinational (compares against registered state and a multiplexer per command).
+// Handshakes: none.
+module ard_cim_check
+  import ard_pkg::*;
+  import ard_cim_regs_pkg::*;
+  import ard_cim_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_SERVER_RDIMM
+) (
+  // Settings
+  input  logic                                    i_check_en,
+  input  logic                                    i_block_en,
+  input  logic                                    i_pre_idle_en,   // flag PRE to an idle bank
+  input  logic     [MAX_RANKS-1:0]                i_rank_en,
+  // verilator lint_off UNUSEDSIGNAL
+  // (the checks compare with the counters; only the same-cycle pair rules read delays)
+  input  cim_dly_t                                i_dly,
+  // verilator lint_on UNUSEDSIGNAL
+  // Shadow state (registered)
+  input  bank_st_t [CFG.NUM_GBANKS-1:0]           i_bank,
+  input  bg_st_t   [CFG.NUM_RANKS-1:0][NUM_BG-1:0] i_bg,
+  input  rank_st_t [CFG.NUM_RANKS-1:0]            i_rank,
+  // Commands to check
+  input  row_cmd_t                                i_row,
+  input  col_cmd_t                                i_col,
+  // Results
+  output logic                                    o_row_viol,
+  output rule_t                                   o_row_rule,
+  output logic                                    o_col_viol,
+  output rule_t                                   o_col_rule,
+  output row_cmd_t                                o_row,           // valid: not blocked
+  output col_cmd_t                                o_col,           // valid: not blocked
+  output col_cmd_t                                o_col_bus        // valid: on the bus
+);
+
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("ard_cim_check: unsupported configuration");
+  end
+
+  localparam int unsigned NR = CFG.NUM_RANKS;
+  localparam int unsigned NB = CFG.NUM_GBANKS;
+  localparam int unsigned BIDX_W = $clog2(NB);
+
+  // ---------------------------------------------------------------------------------------------
+  // Selection of the state of each command's rank, bank group and bank
+  // ---------------------------------------------------------------------------------------------
+  logic                      row_rank_ok;
+  logic                      col_rank_ok;
+  logic [BIDX_W-1:0]         row_bidx;
+  logic [BIDX_W-1:0]         col_bidx;
+  // verilator lint_off UNUSEDSIGNAL
+  // (each command reads the fields of the state that its rules need)
+  bank_st_t                  rb;
+  bank_st_t                  cb;
+  bg_st_t                    rg;
+  bg_st_t                    cg;
+  rank_st_t                  rr;
+  rank_st_t                  cr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [PHASE_W-1:0]        rp;
+  logic [PHASE_W-1:0]        cp;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // (with fewer than four ranks the upper rank bits select no bank: the rank check flags them)
+  function automatic logic [BIDX_W-1:0] bidx_of(
+      input logic [RANK_W-1:0] rank, input logic [BG_W-1:0] bg, input logic [BA_W-1:0] ba);
+    logic [GBANK_W-1:0] g;
+    g = {rank, bg, ba};
+    return g[BIDX_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    row_rank_ok = 1'b0;
+    col_rank_ok = 1'b0;
+    rr          = i_rank[0];
+    cr          = i_rank[0];
+    rg          = i_bg[0][0];
+    cg          = i_bg[0][0];
+    for (int r = 0; r < NR; r++) begin
+      if (i_row.rank == RANK_W'(r)) begin
+        row_rank_ok = i_rank_en[r];
+        rr          = i_rank[r];
+        rg          = i_bg[r][i_row.bg];
+      end
+      if (i_col.addr.rank == RANK_W'(r)) begin
+        col_rank_ok = i_rank_en[r];
+        cr          = i_rank[r];
+        cg          = i_bg[r][i_col.addr.bg];
+      end
+    end
+    row_bidx = bidx_of(i_row.rank, i_row.bg, i_row.ba);
+    col_bidx = bidx_of(i_col.addr.rank, i_col.addr.bg, i_col.addr.ba);
+    rb       = i_bank[row_bidx];
+    cb       = i_bank[col_bidx];
+    rp       = i_row.phase;
+    cp       = i_col.phase;
+  end
+
+  // PRE checks of every bank at the row command's phase (for PRE one bank, for PREA its rank)
+  logic [NB-1:0] pre_ras_bad;
+  logic [NB-1:0] pre_twr_bad;
+  logic [NB-1:0] pre_rtp_bad;
+  logic          prea_ras_bad;
+  logic          prea_twr_bad;
+  logic          prea_rtp_bad;
+
+  always_comb begin
+    prea_ras_bad = 1'b0;
+    prea_twr_bad = 1'b0;
+    prea_rtp_bad = 1'b0;
+    for (int b = 0; b < NB; b++) begin
+      pre_ras_bad[b] = i_bank[b].open && cnt_viol(i_bank[b].ras, rp);
+      pre_twr_bad[b] = i_bank[b].open && cnt_viol(i_bank[b].pre, rp) &&
+                       (i_bank[b].pre_tag == TAG_PRE_TWR);
+      pre_rtp_bad[b] = i_bank[b].open && cnt_viol(i_bank[b].pre, rp) &&
+                       (i_bank[b].pre_tag == TAG_PRE_TRTP);
+      if ((b / BANKS_PER_RANK) == int'(i_row.rank)) begin
+        prea_ras_bad |= pre_ras_bad[b];
+        prea_twr_bad |= pre_twr_bad[b];
+        prea_rtp_bad |= pre_rtp_bad[b];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Row command against the shadow state
+  // ---------------------------------------------------------------------------------------------
+  logic  r_act;
+  logic  r_pre;
+  logic  r_prea;
+  logic  r_idle_cmd;  // REF, MRS, ZQCS, ZQCL, SRE: rank idle and tRP after precharge
+  logic  r_cke_cmd;   // PDE, PDX, SRE, SRX
+  logic  r_exit;      // PDX, SRX
+  logic  r_code_ok;
+  logic  row_base_viol;
+  rule_t row_base_rule;
+
+  always_comb begin
+    r_act      = (i_row.cmd == CMD_ACT);
+    r_pre      = (i_row.cmd == CMD_PRE);
+    r_prea     = (i_row.cmd == CMD_PREA);
+    r_idle_cmd = (i_row.cmd == CMD_REF) || (i_row.cmd == CMD_MRS) ||
+                 (i_row.cmd == CMD_ZQCS) || (i_row.cmd == CMD_ZQCL) || (i_row.cmd == CMD_SRE);
+    r_cke_cmd  = (i_row.cmd == CMD_PDE) || (i_row.cmd == CMD_PDX) ||
+                 (i_row.cmd == CMD_SRE) || (i_row.cmd == CMD_SRX);
+    r_exit     = (i_row.cmd == CMD_PDX) || (i_row.cmd == CMD_SRX);
+    r_code_ok  = !is_col_cmd(i_row.cmd) && (i_row.cmd != CMD_NOP);
+  end
+
+  always_comb begin
+    row_base_viol = 1'b1;
+    row_base_rule = RULE_NONE;
+    if (!r_code_ok) begin
+      row_base_rule = RULE_CMD_CODE;
+    end else if (!row_rank_ok) begin
+      row_base_rule = RULE_RANK_EN;
+    end else if (i_dly.gear_down && rp[0]) begin
+      row_base_rule = RULE_GEAR_DOWN;
+    end else if ((rr.sr && (i_row.cmd != CMD_SRX)) || (!rr.sr && (i_row.cmd == CMD_SRX))) begin
+      row_base_rule = RULE_SR_STATE;
+    end else if ((rr.pd && (i_row.cmd != CMD_PDX)) || (!rr.pd && (i_row.cmd == CMD_PDX))) begin
+      row_base_rule = RULE_PD_STATE;
+    end else if (r_act && rb.open) begin
+      row_base_rule = RULE_ACT_OPEN;
+    end else if (r_idle_cmd && rr.open_any) begin
+      row_base_rule = RULE_IDLE_OPEN;
+    end else if (r_pre && !rb.open && i_pre_idle_en) begin
+      row_base_rule = RULE_PRE_IDLE;
+    end else if (r_cke_cmd && cnt_viol(rr.cke, rp)) begin
+      row_base_rule = RULE_TCKE;
+    end else if (!r_exit && cnt_viol(rr.rfc, rp)) begin
+      row_base_rule = RULE_TRFC;
+    end else if (!r_exit && (i_row.cmd != CMD_PDE) && cnt_viol(rr.any, rp)) begin
+      row_base_rule = (rr.any_tag == TAG_ANY_TXP) ? RULE_TXP :
+                      (rr.any_tag == TAG_ANY_TXS) ? RULE_TXS : RULE_TZQ;
+    end else if ((i_row.cmd == CMD_MRS) && cnt_viol(rr.mrd, rp)) begin
+      row_base_rule = RULE_TMRD;
+    end else if (!r_cke_cmd && (i_row.cmd != CMD_MRS) && cnt_viol(rr.mod, rp)) begin
+      row_base_rule = RULE_TMOD;
+    end else if ((i_row.cmd == CMD_SRE) && cnt_viol(rr.mod, rp)) begin
+      row_base_rule = RULE_TMOD;
+    end else if ((i_row.cmd == CMD_PDE) && cnt_viol(rr.pden, rp)) begin
+      row_base_rule = RULE_PDEN;
+    end else if (r_idle_cmd && cnt_viol(rr.idle, rp)) begin
+      row_base_rule = RULE_TRP;
+    end else if (r_act && cnt_viol(rb.act, rp)) begin
+      row_base_rule = (rb.act_tag == TAG_ACT_TRP) ? RULE_TRP : RULE_TRC;
+    end else if (r_act && cnt_viol(rg.act, rp)) begin
+      row_base_rule = RULE_TRRD_L;
+    end else if (r_act && cnt_viol(rr.act, rp)) begin
+      row_base_rule = RULE_TRRD_S;
+    end else if (r_act && cnt_viol(rr.faw, rp)) begin
+      row_base_rule = RULE_TFAW;
+    end else if (r_pre && pre_ras_bad[row_bidx]) begin
+      row_base_rule = RULE_TRAS;
+    end else if (r_pre && pre_twr_bad[row_bidx]) begin
+      row_base_rule = RULE_TWR;
+    end else if (r_pre && pre_rtp_bad[row_bidx]) begin
+      row_base_rule = RULE_TRTP;
+    end else if (r_prea && prea_ras_bad) begin
+      row_base_rule = RULE_TRAS;
+    end else if (r_prea && prea_twr_bad) begin
+      row_base_rule = RULE_TWR;
+    end else if (r_prea && prea_rtp_bad) begin
+      row_base_rule = RULE_TRTP;
+    end else begin
+      row_base_viol = 1'b0;
+    end
+    if (!i_row.valid) begin
+      row_base_viol = 1'b0;
+      row_base_rule = RULE_NONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Column command against the shadow state, and the pair of one cycle
+  // ---------------------------------------------------------------------------------------------
+  logic  same_rank;
+  logic  same_bank;
+  logic  row_first;
+  logic  col_first;
+  logic  same_phase;
+  logic  row_pass_first;  // the row command comes first and is issued
+  logic  col_pass_first;  // the column command comes first and is issued
+  logic  c_rd;
+  logic  c_code_ok;
+  logic  col_base_viol;
+  rule_t col_base_rule;
+  logic  col_viol;
+  rule_t col_rule;
+  logic  row_pair_viol;
+  rule_t row_pair_rule;
+
+  always_comb begin
+    same_rank  = (i_row.rank == i_col.addr.rank);
+    same_bank  = same_rank && (i_row.bg == i_col.addr.bg) && (i_row.ba == i_col.addr.ba);
+    row_first  = i_row.valid && i_col.valid && (rp < cp);
+    col_first  = i_row.valid && i_col.valid && (cp < rp);
+    same_phase = i_row.valid && i_col.valid && (rp == cp);
+    c_rd       = is_rd_cmd(i_col.cmd);
+    c_code_ok  = is_col_cmd(i_col.cmd);
+    // The first command of a pair sees only the shadow state, so its base result is final.
+    row_pass_first = row_first && !(i_check_en && i_block_en && row_base_viol);
+  end
+
+  // Column command: base checks (shadow state), bank state seen through an earlier row command
+  logic             c_open;
+  logic [ROW_W-1:0] c_row;
+  logic             c_act_first;   // opened by the row command of this cycle
+  logic             c_pair_rank;   // a rank-level row command of this cycle comes first
+
+  always_comb begin
+    c_act_first = row_pass_first && same_bank && (i_row.cmd == CMD_ACT);
+    c_pair_rank = row_pass_first && same_rank &&
+                  (i_row.cmd != CMD_ACT) && (i_row.cmd != CMD_PRE);
+    c_open      = cb.open;
+    c_row       = cb.row;
+    if (c_act_first) begin
+      c_open = 1'b1;
+      c_row  = i_row.row;
+    end
+    if (row_pass_first && same_bank && (i_row.cmd == CMD_PRE)) begin
+      c_open = 1'b0;
+    end
+  end
+
+  always_comb begin
+    col_base_viol = 1'b1;
+    col_base_rule = RULE_NONE;
+    if (!c_code_ok) begin
+      col_base_rule = RULE_CMD_CODE;
+    end else if (!col_rank_ok) begin
+      col_base_rule = RULE_RANK_EN;
+    end else if (i_dly.gear_down && cp[0]) begin
+      col_base_rule = RULE_GEAR_DOWN;
+    end else if (same_phase) begin
+      col_base_rule = RULE_SAME_PHASE;
+    end else if (cr.sr) begin
+      col_base_rule = RULE_SR_STATE;
+    end else if (cr.pd) begin
+      col_base_rule = RULE_PD_STATE;
+    end else if (c_pair_rank) begin
+      col_base_rule = RULE_PAIR;
+    end else if (!c_open) begin
+      col_base_rule = RULE_COL_CLOSED;
+    end else if (c_row != i_col.addr.row) begin
+      col_base_rule = RULE_COL_ROW;
+    end else if (c_act_first && (i_dly.rcd > nck_t'(cp) - nck_t'(rp))) begin
+      col_base_rule = RULE_TRCD;
+    end else if (!c_act_first && cnt_viol(cb.col, cp)) begin
+      col_base_rule = RULE_TRCD;
+    end else if (cnt_viol(cr.rfc, cp)) begin
+      col_base_rule = RULE_TRFC;
+    end else if (cnt_viol(cr.any, cp)) begin
+      col_base_rule = (cr.any_tag == TAG_ANY_TXP) ? RULE_TXP :
+                      (cr.any_tag == TAG_ANY_TXS) ? RULE_TXS : RULE_TZQ;
+    end else if (cnt_viol(cr.mod, cp)) begin
+      col_base_rule = RULE_TMOD;
+    end else if (c_rd && cnt_viol(cg.rd, cp)) begin
+      col_base_rule = (cg.rd_tag == TAG_BG_RD_TWTR) ? RULE_TWTR_L : RULE_TCCD_L;
+    end else if (c_rd && cnt_viol(cr.rd, cp)) begin
+      col_base_rule = (cr.rd_tag == TAG_RK_RD_TWTR) ? RULE_TWTR_S :
+                      (cr.rd_tag == TAG_RK_RD_BUS) ? RULE_BUS : RULE_TCCD_S;
+    end else if (!c_rd && cnt_viol(cg.wr, cp)) begin
+      col_base_rule = RULE_TCCD_L;
+    end else if (!c_rd && cnt_viol(cr.wr, cp)) begin
+      col_base_rule = (cr.wr_tag == TAG_RK_WR_BUS) ? RULE_BUS : RULE_TCCD_S;
+    end else begin
+      col_base_viol = 1'b0;
+    end
+    if (!i_col.valid) begin
+      col_base_viol = 1'b0;
+      col_base_rule = RULE_NONE;
+    end
+  end
+
+  assign col_viol = col_base_viol;
+  assign col_rule = col_base_rule;
+
+  // Row command after an issued column command of the same cycle
+  always_comb begin
+    col_pass_first = col_first && !(i_check_en && i_block_en && col_base_viol);
+    row_pair_viol  = 1'b0;
+    row_pair_rule  = RULE_NONE;
+    if (col_pass_first && same_rank && (i_row.cmd != CMD_ACT) && (i_row.cmd != CMD_PRE)) begin
+      row_pair_viol = 1'b1;
+      row_pair_rule = RULE_PAIR;
+    end else if (col_pass_first && same_bank && (i_row.cmd == CMD_ACT)) begin
+      row_pair_viol = 1'b1;
+      row_pair_rule = RULE_PAIR;
+    end else if (col_pass_first && same_bank && (i_row.cmd == CMD_PRE) &&
+                 ((c_rd ? i_dly.rtp : i_dly.wr) > nck_t'(rp) - nck_t'(cp))) begin
+      row_pair_viol = 1'b1;
+      row_pair_rule = c_rd ? RULE_TRTP : RULE_TWR;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Results and blocking
+  // ---------------------------------------------------------------------------------------------
+  logic row_blk;
+  logic col_blk;
+
+  always_comb begin
+    o_row_viol = i_check_en && (row_base_viol || row_pair_viol);
+    o_row_rule = row_base_viol ? row_base_rule : row_pair_rule;
+    o_col_viol = i_check_en && col_viol;
+    o_col_rule = col_rule;
+    if (!o_row_viol) begin
+      o_row_rule = RULE_NONE;
+    end
+    if (!o_col_viol) begin
+      o_col_rule = RULE_NONE;
+    end
+    row_blk         = i_block_en && o_row_viol;
+    col_blk         = i_block_en && o_col_viol;
+    o_row           = i_row;
+    o_row.valid     = i_row.valid && !row_blk;
+    o_col           = i_col;
+    o_col.valid     = i_col.valid && !col_blk;
+    o_col_bus       = o_col;
+    o_col_bus.valid = o_col.valid && !(o_row.valid && (rp == cp));
+  end
+
+endmodule

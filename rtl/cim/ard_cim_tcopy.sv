@@ -1,0 +1,220 @@
+// ard_cim_tcopy: the monitor's own copy of the timing, DFI and scheduler registers, with parity,
+// and the derived delay set of its checks.
+// Function: decodes the register write stream for the TIM_*, TIM_PREAMBLE, DFI_* and SCHED_*
+// registers (the same accepted writes that the register file stores) into a private copy,
+// reset to csr_cfg_default(CFG), and keeps one even-parity bit per register word, written with
+// the word. Every cycle each word is checked against its parity bit; a mismatch is reported
+// as a level (o_par_err) until the word is written again. i_flip_valid inverts parity bit
+// i_flip_idx (diagnostic injection). The derived delays (ard_cim_pkg::cim_dly_t) are formed
+// from the copy and registered.
+// Latency: a write in cycle c is in the copy in c+1 and in o_dly in c+2; o_par_err is
+// registered (the check of the copy of cycle c is in o_par_err in c+1).
+// Handshakes: none.
+module ard_cim_tcopy
+  import ard_pkg::*;
+  import ard_csr_pkg::*;
+  import ard_regs_map_pkg::*;
+  import ard_cim_regs_pkg::*;
+  import ard_cim_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_SERVER_RDIMM
+) (
+  input  logic      i_clk,
+  input  logic      i_rst_n,
+  // Register write stream
+  input  logic      i_wr_valid,
+  input  reg_addr_t i_wr_addr,
+  input  reg_data_t i_wr_data,
+  input  reg_strb_t i_wr_strb,
+  // Parity-bit flip (diagnostic injection)
+  input  logic      i_flip_valid,
+  input  logic [5:0] i_flip_idx,
+  // Copy and derived delays
+  output dfi_cfg_t  o_dfi,
+  output sched_cfg_t o_sched,
+  output cim_dly_t  o_dly,
+  output logic      o_par_err
+);
+
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("ard_cim_tcopy: unsupported configuration");
+  end
+
+  // Register words of the copy: the NUM_TIM timing registers, TIM_PREAMBLE, the five DFI
+  // registers and the three scheduler registers.
+  localparam int unsigned NUM_DFI_REGS = 5;
+  localparam int unsigned NUM_SCHED_REGS = 3;
+  localparam int unsigned NW = NUM_TIM + 1 + NUM_DFI_REGS + NUM_SCHED_REGS;
+
+  function automatic reg_addr_t word_addr(input int unsigned k);
+    reg_addr_t a;
+    if (k < NUM_TIM) begin
+      a = REG_TIM_BASE + reg_addr_t'(4 * k);
+    end else if (k == NUM_TIM) begin
+      a = REG_TIM_PREAMBLE;
+    end else if (k < NUM_TIM + 1 + NUM_DFI_REGS) begin
+      a = REG_DFI_TPHY_WRLAT + reg_addr_t'(4 * (k - NUM_TIM - 1));
+    end else begin
+      a = REG_SCHED_WM + reg_addr_t'(4 * (k - NUM_TIM - 1 - NUM_DFI_REGS));
+    end
+    return a;
+  endfunction
+
+  // The copy lives in a csr_cfg_t whose other sub-structs stay at their (constant) defaults,
+  // so that the register map's own packing functions are the only definition of the fields.
+  localparam csr_cfg_t CFG_DEFAULT = csr_cfg_default(CFG);
+
+  tim_cfg_t   tim_r;
+  dfi_cfg_t   dfi_r;
+  sched_cfg_t sched_r;
+  logic [NW-1:0] par_r;
+  csr_cfg_t   cur;
+  csr_cfg_t   upd;
+  logic       hit;
+
+  always_comb begin
+    cur       = CFG_DEFAULT;
+    cur.tim   = tim_r;
+    cur.dfi   = dfi_r;
+    cur.sched = sched_r;
+    upd       = cfg_write(cur, i_wr_addr, i_wr_data, i_wr_strb);
+    hit       = 1'b0;
+    for (int k = 0; k < NW; k++) begin
+      hit |= (i_wr_addr == word_addr(k));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tim_r   <= CFG_DEFAULT.tim;
+      dfi_r   <= CFG_DEFAULT.dfi;
+      sched_r <= CFG_DEFAULT.sched;
+    end else if (i_wr_valid && hit) begin
+      tim_r   <= upd.tim;
+      dfi_r   <= upd.dfi;
+      sched_r <= upd.sched;
+    end
+  end
+
+  // Parity per word: written with the word (from the merged value), checked every cycle.
+  logic [NW-1:0] par_nxt;
+  logic [NW-1:0] par_bad;
+
+  always_comb begin
+    for (int k = 0; k < NW; k++) begin
+      par_nxt[k] = par_r[k];
+      if (i_wr_valid && (i_wr_addr == word_addr(k))) begin
+        par_nxt[k] = ^cfg_read(upd, word_addr(k));
+      end
+      if (i_flip_valid && (i_flip_idx == 6'(k))) begin
+        par_nxt[k] = !par_nxt[k];
+      end
+      par_bad[k] = par_r[k] != ^cfg_read(cur, word_addr(k));
+    end
+  end
+
+  logic par_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NW; k++) begin
+        par_r[k] <= ^cfg_read(CFG_DEFAULT, word_addr(k));
+      end
+      par_err_r <= 1'b0;
+    end else begin
+      par_r     <= par_nxt;
+      par_err_r <= |par_bad;
+    end
+  end
+
+  assign o_par_err = par_err_r;
+  assign o_dfi     = dfi_r;
+  assign o_sched   = sched_r;
+
+  // ---------------------------------------------------------------------------------------------
+  // Derived delays (doc/units/cim.rst, "Rules"). Every register is saturated first so that no
+  // sum wraps; each delay is then saturated to its counter's width minus one cycle of phases.
+  // ---------------------------------------------------------------------------------------------
+  localparam nck_t FMAX = nck_t'(1023);  // register value ceiling before sums
+  localparam nck_t BMAX = nck_t'((1 << BCW) - 1 - CYCLE_NCK);
+  localparam nck_t GMAX = nck_t'((1 << GCW) - 1 - CYCLE_NCK);
+  localparam nck_t RMAX = nck_t'((1 << RCW) - 1 - CYCLE_NCK);
+  localparam nck_t BURST = nck_t'(BURST_BEATS / 2);
+
+  function automatic nck_t f(input logic [TIM_W-1:0] value);
+    return (value > TIM_W'(FMAX)) ? FMAX : nck_t'(value);
+  endfunction
+
+  function automatic nck_t sat(input nck_t value, input nck_t max);
+    return (value > max) ? max : value;
+  endfunction
+
+  function automatic nck_t maxv(input nck_t a, input nck_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // a - b, at least lo
+  function automatic nck_t sub_min(input nck_t a, input nck_t b, input nck_t lo);
+    return (a > b + lo) ? a - b : lo;
+  endfunction
+
+  cim_dly_t dly_nxt;
+  cim_dly_t dly_r;
+  nck_t     crc_dm;   // write-CRC adder to tWR and tWTR
+  nck_t     crc_nck;  // the tenth beat of a write burst with write CRC
+  nck_t     rpre;
+  nck_t     wpre;
+  nck_t     pl;
+
+  always_comb begin
+    crc_dm  = dfi_r.wr_crc_en ? f(tim_r.wr_crc_dm) : '0;
+    crc_nck = dfi_r.wr_crc_en ? nck_t'(1) : '0;
+    rpre    = tim_r.rd_pre2 ? nck_t'(1) : '0;
+    wpre    = tim_r.wr_pre2 ? nck_t'(1) : '0;
+    pl      = dfi_r.ca_parity_en ? f(tim_r.pl) : '0;
+    dly_nxt.rc      = sat(f(tim_r.rc), BMAX);
+    dly_nxt.rp      = sat(f(tim_r.rp), BMAX);
+    dly_nxt.ras     = sat(f(tim_r.ras), BMAX);
+    dly_nxt.rcd     = sat(sub_min(f(tim_r.rcd), f(tim_r.al), nck_t'(1)), BMAX);
+    dly_nxt.rtp     = sat(f(tim_r.al) + f(tim_r.rtp), BMAX);
+    dly_nxt.wr      = sat(f(tim_r.al) + f(tim_r.cwl) + BURST + f(tim_r.wr) + crc_dm, BMAX);
+    dly_nxt.rrd_s   = sat(f(tim_r.rrd_s), GMAX);
+    dly_nxt.rrd_l   = sat(f(tim_r.rrd_l), GMAX);
+    dly_nxt.faw     = sat(f(tim_r.faw), GMAX);
+    dly_nxt.ccd_s   = sat(maxv(f(tim_r.ccd_s), BURST), GMAX);
+    dly_nxt.ccd_l   = sat(maxv(f(tim_r.ccd_l), BURST), GMAX);
+    dly_nxt.wccd_s  = sat(maxv(f(tim_r.ccd_s), BURST + crc_nck), GMAX);
+    dly_nxt.wccd_l  = sat(maxv(f(tim_r.ccd_l), BURST + crc_nck), GMAX);
+    dly_nxt.wtr_s   = sat(f(tim_r.cwl) + BURST + f(tim_r.wtr_s) + crc_dm, GMAX);
+    dly_nxt.wtr_l   = sat(f(tim_r.cwl) + BURST + f(tim_r.wtr_l) + crc_dm, GMAX);
+    dly_nxt.rd2rd_r = sat(BURST + f(tim_r.rtr_rd) + rpre, GMAX);
+    dly_nxt.wr2wr_r = sat(BURST + crc_nck + f(tim_r.rtr_wr) + wpre, GMAX);
+    dly_nxt.wr2rd_r = sat(sub_min(f(tim_r.cwl) + BURST + crc_nck + f(tim_r.rtr_rd) + rpre,
+                                  f(tim_r.cl), nck_t'(1)), GMAX);
+    dly_nxt.rd2wr   = sat(sub_min(f(tim_r.cl) + BURST + nck_t'(2) + f(tim_r.rtw_extra) + wpre,
+                                  f(tim_r.cwl), nck_t'(1)), GMAX);
+    dly_nxt.rfc     = sat(f(tim_r.rfc), RMAX);
+    dly_nxt.xs      = sat(f(tim_r.xs), RMAX);
+    dly_nxt.xp      = sat(f(tim_r.xp), RMAX);
+    dly_nxt.mrd     = sat(f(tim_r.mrd), RMAX);
+    dly_nxt.mod     = sat(f(tim_r.mod), RMAX);
+    dly_nxt.zqcs    = sat(f(tim_r.zqcs), RMAX);
+    dly_nxt.zqcl    = sat(f(tim_r.zqcl), RMAX);
+    dly_nxt.cke     = sat(f(tim_r.cke), GMAX);
+    dly_nxt.ckesr   = sat(f(tim_r.cke) + nck_t'(1), GMAX);
+    dly_nxt.rdpden  = sat(f(tim_r.al) + f(tim_r.cl) + pl + BURST + nck_t'(1), BMAX);
+    dly_nxt.wrpden  = sat(f(tim_r.al) + f(tim_r.cwl) + pl + BURST + f(tim_r.wr) + crc_dm, BMAX);
+    dly_nxt.gear_down = dfi_r.gear_down_en;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dly_r <= '0;
+    end else begin
+      dly_r <= dly_nxt;
+    end
+  end
+
+  assign o_dly = dly_r;
+
+endmodule
