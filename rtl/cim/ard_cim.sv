@@ -15,6 +15,9 @@
 module ard_cim
   import ard_pkg::*;
   import ard_csr_pkg::*;
+  import ard_regs_map_pkg::*;
+  import ard_cim_regs_pkg::*;
+  import ard_cim_pkg::*;
 #(
   parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
@@ -65,26 +68,490 @@ module ard_cim
     $error("ard_cim: unsupported configuration");
   end
 
-  // Interface placeholder: commands pass unchanged until the monitor body lands.
-  assign o_reg_rdata          = '0;
-  assign o_row_cmd            = i_row_cmd;
-  assign o_col_cmd            = i_col_cmd;
-  assign o_par_inv            = '0;
-  assign o_halt               = 1'b0;
-  assign o_mnt_valid          = 1'b0;
-  assign o_mnt_cmd            = '0;
-  assign o_mnt_urgent         = 1'b0;
-  assign o_wq_repend_valid    = 1'b0;
-  assign o_wq_repend_idx      = '0;
-  assign o_wq_retire_hold     = 1'b0;
-  assign o_irq_alert          = 1'b0;
-  assign o_irq_cim            = 1'b0;
-  assign o_fault_ca_alert     = 1'b0;
-  assign o_fault_crc_alert    = 1'b0;
-  assign o_fault_cim_viol     = 1'b0;
-  assign o_fault_replay_gap   = 1'b0;
-  assign o_fault_alert_limit  = 1'b0;
-  assign o_fault_alert_tmo    = 1'b0;
-  assign o_fault_tim_copy_par = 1'b0;
+  localparam int unsigned NR = CFG.NUM_RANKS;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers of this unit (doc/registers.rst): write decode
+  // ---------------------------------------------------------------------------------------------
+  logic [3:0]            ctrl_r;
+  logic [23:0]           alert_win_r;
+  logic [15:0]           inj_sel_r;
+  logic [17:0]           inj_xor_r;
+  logic [7:0]            limit_r;
+  logic [15:0]           timeout_r;
+  logic [15:0]           quiet_r;
+  logic                  inj_restart;
+
+  function automatic reg_data_t wmerge(input reg_addr_t addr, input reg_data_t old);
+    return (i_reg_wr_addr == addr) ? merge_strb(old, i_reg_wr_data, i_reg_wr_strb) : old;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r      <= 4'(cim_reg_reset(REG_CIM_CTRL));
+      alert_win_r <= 24'(cim_reg_reset(REG_CIM_ALERT_WIN));
+      inj_sel_r   <= '0;
+      inj_xor_r   <= '0;
+      limit_r     <= 8'(cim_reg_reset(REG_ALERT_LIMIT));
+      timeout_r   <= 16'(cim_reg_reset(REG_ALERT_TIMEOUT));
+      quiet_r     <= 16'(cim_reg_reset(REG_ALERT_QUIET));
+    end else if (i_reg_wr_valid) begin
+      ctrl_r      <= 4'(wmerge(REG_CIM_CTRL, reg_data_t'(ctrl_r)));
+      alert_win_r <= 24'(wmerge(REG_CIM_ALERT_WIN, reg_data_t'(alert_win_r)));
+      inj_sel_r   <= 16'(wmerge(REG_CIM_INJ_SEL, reg_data_t'(inj_sel_r)));
+      inj_xor_r   <= 18'(wmerge(REG_CIM_INJ_XOR, reg_data_t'(inj_xor_r)));
+      limit_r     <= 8'(wmerge(REG_ALERT_LIMIT, reg_data_t'(limit_r)));
+      timeout_r   <= 16'(wmerge(REG_ALERT_TIMEOUT, reg_data_t'(timeout_r)));
+      quiet_r     <= 16'(wmerge(REG_ALERT_QUIET, reg_data_t'(quiet_r)));
+    end
+  end
+
+  // A write to INJ_CTRL or CIM_INJ_SEL restarts the injection count (one cycle later, when
+  // both registers hold the written value).
+  logic inj_wr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_wr_r <= 1'b0;
+    end else begin
+      inj_wr_r <= i_reg_wr_valid &&
+                  ((i_reg_wr_addr == REG_INJ_CTRL) || (i_reg_wr_addr == REG_CIM_INJ_SEL));
+    end
+  end
+
+  assign inj_restart = inj_wr_r;
+
+  // ---------------------------------------------------------------------------------------------
+  // Timing copy
+  // ---------------------------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // (the copy holds whole registers, parity-checked; the recovery reads the write latency, the
+  // populated ranks and the write retire delay, the checks the derived delays)
+  dfi_cfg_t   cp_dfi;
+  sched_cfg_t cp_sched;
+  // verilator lint_on UNUSEDSIGNAL
+  cim_dly_t   cp_dly;
+  logic       cp_par_err;
+  logic       flip_valid;
+  logic [5:0] flip_idx;
+
+  ard_cim_tcopy #(
+    .CFG(CFG)
+  ) u_tcopy (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_wr_valid  (i_reg_wr_valid),
+    .i_wr_addr   (i_reg_wr_addr),
+    .i_wr_data   (i_reg_wr_data),
+    .i_wr_strb   (i_reg_wr_strb),
+    .i_flip_valid(flip_valid),
+    .i_flip_idx  (flip_idx),
+    .o_dfi       (cp_dfi),
+    .o_sched     (cp_sched),
+    .o_dly       (cp_dly),
+    .o_par_err   (cp_par_err)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Injection, checks, shadow state
+  // ---------------------------------------------------------------------------------------------
+  row_cmd_t                        inj_row;
+  col_cmd_t                        inj_col;
+  logic                            inj_done;
+  bank_st_t [CFG.NUM_GBANKS-1:0]   st_bank;
+  bg_st_t   [NR-1:0][NUM_BG-1:0]   st_bg;
+  rank_st_t [NR-1:0]               st_rank;
+  logic                            row_viol;
+  rule_t                           row_rule;
+  logic                            col_viol;
+  rule_t                           col_rule;
+  row_cmd_t                        fin_row;
+  col_cmd_t                        fin_col;
+  col_cmd_t                        bus_col;
+
+  ard_cim_inj #(
+    .CFG(CFG)
+  ) u_inj (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_inject    (i_inject),
+    .i_sel       (reg_data_t'(inj_sel_r)),
+    .i_xor       (reg_data_t'(inj_xor_r)),
+    .i_restart   (inj_restart),
+    .i_row       (i_row_cmd),
+    .i_col       (i_col_cmd),
+    .o_row       (inj_row),
+    .o_col       (inj_col),
+    .o_par_inv   (o_par_inv),
+    .o_flip_valid(flip_valid),
+    .o_flip_idx  (flip_idx),
+    .o_done      (inj_done)
+  );
+
+  ard_cim_check #(
+    .CFG(CFG)
+  ) u_check (
+    .i_check_en   (ctrl_r[CIM_CTRL_CHECK_BIT]),
+    .i_block_en   (ctrl_r[CIM_CTRL_CHECK_BIT] && ctrl_r[CIM_CTRL_BLOCK_BIT]),
+    .i_pre_idle_en(ctrl_r[CIM_CTRL_PRE_IDLE_BIT]),
+    .i_rank_en    (cp_dfi.rank_en),
+    .i_dly        (cp_dly),
+    .i_bank       (st_bank),
+    .i_bg         (st_bg),
+    .i_rank       (st_rank),
+    .i_row        (inj_row),
+    .i_col        (inj_col),
+    .o_row_viol   (row_viol),
+    .o_row_rule   (row_rule),
+    .o_col_viol   (col_viol),
+    .o_col_rule   (col_rule),
+    .o_row        (fin_row),
+    .o_col        (fin_col),
+    .o_col_bus    (bus_col)
+  );
+
+  ard_cim_state #(
+    .CFG(CFG)
+  ) u_state (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_dly  (cp_dly),
+    .i_row  (fin_row),
+    .i_col  (bus_col),
+    .o_bank (st_bank),
+    .o_bg   (st_bg),
+    .o_rank (st_rank)
+  );
+
+  assign o_row_cmd = fin_row;
+  assign o_col_cmd = fin_col;
+
+  // ---------------------------------------------------------------------------------------------
+  // History and recovery
+  // ---------------------------------------------------------------------------------------------
+  logic [TS_W-1:0]       now_r;
+  logic                  alert_low_r;
+  logic                  block_r;
+  logic [HIST_IDX_W-1:0] h_idx;
+  hist_ent_t             h_ent;
+  logic [HIST_IDX_W-1:0] h_oldest;
+  logic [HIST_IDX_W:0]   h_count;
+  logic                  h_lost_valid;
+  logic [TS_W-1:0]       h_lost_ts;
+  logic                  h_lost_blocked;
+  logic                  h_freeze;
+  logic                  h_clear;
+  logic                  h_lost_ack;
+  logic [NR-1:0]         rank_idle_pwr;
+  logic                  rec_alert_start;
+  logic                  rec_ca;
+  logic                  rec_crc;
+  logic                  rec_gap;
+  logic                  rec_limit;
+  logic                  rec_tmo;
+  logic                  rec_done;
+  logic                  rec_done_alert;
+  logic                  rec_repend;
+  logic                  rec_mnt;
+  logic [2:0]            rec_state;
+  logic [7:0]            rec_consec;
+  // verilator lint_off UNUSEDSIGNAL
+  // (the history holds the 6-bit entry index of the command; small queues use its low bits)
+  logic [5:0]            repend_idx;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r       <= '0;
+      alert_low_r <= 1'b0;
+      block_r     <= 1'b0;
+    end else begin
+      now_r       <= now_r + TS_W'(1);
+      alert_low_r <= !(&i_dfi_alert_n);
+      block_r     <= (inj_row.valid && !fin_row.valid) || (inj_col.valid && !fin_col.valid);
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NR; r++) begin
+      rank_idle_pwr[r] = !st_rank[r].pd && !st_rank[r].sr;
+    end
+  end
+
+  ard_cim_hist u_hist (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_now         (now_r),
+    .i_row         (inj_row),
+    .i_row_on_bus  (fin_row.valid),
+    .i_col         (inj_col),
+    .i_col_on_bus  (bus_col.valid),
+    .i_freeze      (h_freeze),
+    .i_clear       (h_clear),
+    .i_lost_ack    (h_lost_ack),
+    .i_rd_idx      (h_idx),
+    .o_ent         (h_ent),
+    .o_oldest      (h_oldest),
+    .o_count       (h_count),
+    .o_lost_valid  (h_lost_valid),
+    .o_lost_ts     (h_lost_ts),
+    .o_lost_blocked(h_lost_blocked)
+  );
+
+  ard_cim_rec #(
+    .CFG(CFG)
+  ) u_rec (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_now          (now_r),
+    .i_alert_low    (alert_low_r),
+    .i_block        (block_r),
+    .i_rec_off      (ctrl_r[CIM_CTRL_REC_OFF_BIT]),
+    .i_par_win      (alert_win_r[AW_PAR_LSB+:8]),
+    .i_crc_win      (alert_win_r[AW_CRC_LSB+:8]),
+    .i_pw_min       (alert_win_r[AW_PW_LSB+:8]),
+    .i_timeout      (timeout_r),
+    .i_limit        (limit_r),
+    .i_quiet        (quiet_r),
+    .i_tphy_wrlat   (cp_dfi.tphy_wrlat),
+    .i_retire_dly   (cp_sched.wr_retire_dly),
+    .i_rank_en      (cp_dfi.rank_en),
+    .i_rank_idle_pwr(rank_idle_pwr),
+    .o_hist_idx     (h_idx),
+    .i_ent          (h_ent),
+    .i_oldest       (h_oldest),
+    .i_count        (h_count),
+    .i_lost_valid   (h_lost_valid),
+    .i_lost_ts      (h_lost_ts),
+    .i_lost_blocked (h_lost_blocked),
+    .o_freeze       (h_freeze),
+    .o_clear        (h_clear),
+    .o_lost_ack     (h_lost_ack),
+    .o_halt         (o_halt),
+    .o_mnt_valid    (o_mnt_valid),
+    .o_mnt_cmd      (o_mnt_cmd),
+    .i_mnt_ack      (i_mnt_ack),
+    .o_repend_valid (o_wq_repend_valid),
+    .o_repend_idx   (repend_idx),
+    .o_retire_hold  (o_wq_retire_hold),
+    .o_alert_start  (rec_alert_start),
+    .o_ca_alert     (rec_ca),
+    .o_crc_alert    (rec_crc),
+    .o_gap          (rec_gap),
+    .o_limit        (rec_limit),
+    .o_tmo          (rec_tmo),
+    .o_done         (rec_done),
+    .o_done_alert   (rec_done_alert),
+    .o_repend_evt   (rec_repend),
+    .o_mnt_replay   (rec_mnt),
+    .o_state        (rec_state),
+    .o_consec       (rec_consec)
+  );
+
+  assign o_mnt_urgent    = o_mnt_valid;
+  assign o_wq_repend_idx = repend_idx[CFG.WQ_IDX_W-1:0];
+
+  // ---------------------------------------------------------------------------------------------
+  // Status, violation record, counters
+  // ---------------------------------------------------------------------------------------------
+  logic [CIM_ST_NUM-1:0] status_r;
+  logic [CIM_ST_NUM-1:0] status_set;
+  logic [CIM_ST_NUM-1:0] status_clr;
+  reg_data_t             vinfo_r;
+  line_addr_t            vaddr_r;
+  reg_data_t             vinfo_nxt;
+  line_addr_t            vaddr_nxt;
+  logic                  any_viol;
+  logic                  par_err_prev_r;
+  logic                  par_err_rise;
+  logic                  row_is_first;
+
+  always_comb begin
+    any_viol     = row_viol || col_viol;
+    par_err_rise = cp_par_err && !par_err_prev_r;
+    // Record the violation of the earlier phase of the two
+    row_is_first = row_viol && (!col_viol || (inj_row.phase <= inj_col.phase));
+    vinfo_nxt    = '0;
+    vaddr_nxt    = '0;
+    if (row_is_first) begin
+      vinfo_nxt[VI_CMD_LSB+:4]     = inj_row.cmd;
+      vinfo_nxt[VI_RULE_LSB+:8]    = row_rule;
+      vinfo_nxt[VI_RANK_LSB+:2]    = inj_row.rank;
+      vinfo_nxt[VI_BANK_LSB+:4]    = {inj_row.bg, inj_row.ba};
+      vinfo_nxt[VI_PHASE_LSB+:2]   = inj_row.phase;
+      vinfo_nxt[VI_BLOCKED_BIT]    = !fin_row.valid;
+      vaddr_nxt.rank               = inj_row.rank;
+      vaddr_nxt.bg                 = inj_row.bg;
+      vaddr_nxt.ba                 = inj_row.ba;
+      vaddr_nxt.row                = inj_row.row;
+    end else begin
+      vinfo_nxt[VI_CMD_LSB+:4]     = inj_col.cmd;
+      vinfo_nxt[VI_RULE_LSB+:8]    = col_rule;
+      vinfo_nxt[VI_RANK_LSB+:2]    = inj_col.addr.rank;
+      vinfo_nxt[VI_BANK_LSB+:4]    = {inj_col.addr.bg, inj_col.addr.ba};
+      vinfo_nxt[VI_PHASE_LSB+:2]   = inj_col.phase;
+      vinfo_nxt[VI_COL_BIT]        = 1'b1;
+      vinfo_nxt[VI_BLOCKED_BIT]    = !fin_col.valid;
+      vaddr_nxt                    = inj_col.addr;
+    end
+    vinfo_nxt[VI_VALID_BIT] = 1'b1;
+  end
+
+  always_comb begin
+    status_set                       = '0;
+    status_set[CIM_ST_VIOL_BIT]      = any_viol;
+    status_set[CIM_ST_BLOCKED_BIT]   = block_r;
+    status_set[CIM_ST_TCOPY_PAR_BIT] = cp_par_err;
+    status_set[CIM_ST_CA_ALERT_BIT]  = rec_ca;
+    status_set[CIM_ST_CRC_ALERT_BIT] = rec_crc;
+    status_set[CIM_ST_GAP_BIT]       = rec_gap;
+    status_set[CIM_ST_LIMIT_BIT]     = rec_limit;
+    status_set[CIM_ST_TMO_BIT]       = rec_tmo;
+    status_set[CIM_ST_VIOL_OVF_BIT]  = any_viol && status_r[CIM_ST_VIOL_BIT];
+    status_set[CIM_ST_INJ_DONE_BIT]  = inj_done;
+    status_clr = '0;
+    if (i_reg_wr_valid && (i_reg_wr_addr == REG_CIM_STATUS)) begin
+      for (int k = 0; k < CIM_ST_NUM; k++) begin
+        status_clr[k] = i_reg_wr_data[k] && i_reg_wr_strb[k/8];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_r       <= '0;
+      par_err_prev_r <= 1'b0;
+    end else begin
+      // A new event wins over a clear of the same cycle.
+      status_r       <= (status_r & ~status_clr) | status_set;
+      par_err_prev_r <= cp_par_err;
+    end
+  end
+
+  // The violation record holds the first violation after VIOL was clear.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vinfo_r <= '0;
+      vaddr_r <= '0;
+    end else if (any_viol && !status_r[CIM_ST_VIOL_BIT]) begin
+      vinfo_r <= vinfo_nxt;
+      vaddr_r <= vaddr_nxt;
+    end
+  end
+
+  // Event counters, saturating
+  localparam int unsigned NCNT = 8;
+  localparam int unsigned CNT_VIOL = 0;
+  localparam int unsigned CNT_BLOCK = 1;
+  localparam int unsigned CNT_ALERT = 2;
+  localparam int unsigned CNT_CRC = 3;
+  localparam int unsigned CNT_REPLAY = 4;
+  localparam int unsigned CNT_REPLAY_WR = 5;
+  localparam int unsigned CNT_REPLAY_MNT = 6;
+  localparam int unsigned CNT_GAP = 7;
+
+  logic [NCNT-1:0]             cnt_inc;
+  logic [NCNT-1:0][31:0]       cnt_r;
+
+  always_comb begin
+    cnt_inc                 = '0;
+    cnt_inc[CNT_VIOL]       = any_viol;
+    cnt_inc[CNT_BLOCK]      = block_r;
+    cnt_inc[CNT_ALERT]      = rec_alert_start;
+    cnt_inc[CNT_CRC]        = rec_crc;
+    cnt_inc[CNT_REPLAY]     = rec_done;
+    cnt_inc[CNT_REPLAY_WR]  = rec_repend;
+    cnt_inc[CNT_REPLAY_MNT] = rec_mnt;
+    cnt_inc[CNT_GAP]        = rec_gap;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_r <= '0;
+    end else begin
+      for (int k = 0; k < NCNT; k++) begin
+        if (cnt_inc[k] && (cnt_r[k] != '1)) begin
+          cnt_r[k] <= cnt_r[k] + 32'd1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Read multiplexer
+  // ---------------------------------------------------------------------------------------------
+  always_comb begin
+    o_reg_rdata = '0;
+    unique case (i_ureg_addr)
+      REG_CIM_CTRL:         o_reg_rdata = reg_data_t'(ctrl_r);
+      REG_CIM_STATUS:       o_reg_rdata = reg_data_t'(status_r);
+      REG_CIM_VIOL_INFO:    o_reg_rdata = vinfo_r;
+      REG_CIM_VIOL_ADDR:    o_reg_rdata = vaddr_r;
+      REG_CIM_VIOL_COUNT:   o_reg_rdata = cnt_r[CNT_VIOL];
+      REG_CIM_BLOCK_COUNT:  o_reg_rdata = cnt_r[CNT_BLOCK];
+      REG_CIM_STATE: begin
+        o_reg_rdata[2:0]   = rec_state;
+        o_reg_rdata[12:8]  = h_count;
+        o_reg_rdata[23:16] = rec_consec;
+      end
+      REG_CIM_ALERT_WIN:    o_reg_rdata = reg_data_t'(alert_win_r);
+      REG_CIM_INJ_SEL:      o_reg_rdata = reg_data_t'(inj_sel_r);
+      REG_CIM_INJ_XOR:      o_reg_rdata = reg_data_t'(inj_xor_r);
+      REG_ALERT_COUNT:      o_reg_rdata = cnt_r[CNT_ALERT];
+      REG_REPLAY_COUNT:     o_reg_rdata = cnt_r[CNT_REPLAY];
+      REG_ALERT_LIMIT:      o_reg_rdata = reg_data_t'(limit_r);
+      REG_ALERT_TIMEOUT:    o_reg_rdata = reg_data_t'(timeout_r);
+      REG_ALERT_CRC_COUNT:  o_reg_rdata = cnt_r[CNT_CRC];
+      REG_REPLAY_WR_COUNT:  o_reg_rdata = cnt_r[CNT_REPLAY_WR];
+      REG_REPLAY_MNT_COUNT: o_reg_rdata = cnt_r[CNT_REPLAY_MNT];
+      REG_REPLAY_GAP_COUNT: o_reg_rdata = cnt_r[CNT_GAP];
+      REG_ALERT_QUIET:      o_reg_rdata = reg_data_t'(quiet_r);
+      default:              o_reg_rdata = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupts and faults
+  // ---------------------------------------------------------------------------------------------
+  assign o_irq_alert          = rec_done_alert;
+  assign o_irq_cim            = any_viol;
+  assign o_fault_ca_alert     = rec_ca;
+  assign o_fault_crc_alert    = rec_crc;
+  assign o_fault_cim_viol     = any_viol;
+  assign o_fault_replay_gap   = rec_gap;
+  assign o_fault_alert_limit  = rec_limit;
+  assign o_fault_alert_tmo    = rec_tmo;
+  assign o_fault_tim_copy_par = par_err_rise;
+
+`ifndef SYNTHESIS
+  // Every violation is printed (simulation only), so that a test log shows what was flagged.
+  always @(posedge i_clk) begin
+    if (i_rst_n && row_viol) begin
+      $display("%t ard_cim: row command %s rank %0d bank %0d phase %0d: rule %s%s", $time,
+               inj_row.cmd.name(), inj_row.rank, {inj_row.bg, inj_row.ba}, inj_row.phase,
+               row_rule.name(), fin_row.valid ? "" : ", blocked");
+    end
+    if (i_rst_n && col_viol) begin
+      $display("%t ard_cim: column command %s line %08h phase %0d: rule %s%s", $time,
+               inj_col.cmd.name(), inj_col.addr, inj_col.phase, col_rule.name(),
+               fin_col.valid ? "" : ", blocked");
+    end
+  end
+
+  // A blocked command never reaches the DFI, and a command is only blocked with blocking on.
+  a_block_only_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ((inj_row.valid && !fin_row.valid) || (inj_col.valid && !fin_col.valid)) |->
+                   (ctrl_r[CIM_CTRL_CHECK_BIT] && ctrl_r[CIM_CTRL_BLOCK_BIT]));
+  a_row_block_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (inj_row.valid && !fin_row.valid) |-> row_viol);
+  a_col_block_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (inj_col.valid && !fin_col.valid) |-> col_viol);
+  // Write re-pends and re-issues only inside a recovery, with queue commands halted.
+  a_repend_halted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wq_repend_valid |-> o_halt);
+`endif
 
 endmodule

@@ -148,13 +148,13 @@ package ard_cim_regs_pkg;
   endfunction
 
   // Reset values. ALERT windows: see doc/units/cim.rst, "Alert window" (12 cycles back for a CA
-  // parity alert, 20 for a write-CRC alert, a pulse of 12 cycles or more is CA parity).
+  // parity alert, 16 for a write-CRC alert, a pulse of 12 cycles or more is CA parity).
   function automatic reg_data_t cim_reg_reset(input reg_addr_t addr);
     reg_data_t val;
     val = '0;
     unique case (addr)
       REG_CIM_CTRL:      val = 32'h0000_0001;  // checking on, blocking off, recovery on
-      REG_CIM_ALERT_WIN: val = 32'h000C_140C;
+      REG_CIM_ALERT_WIN: val = 32'h000C_100C;
       REG_ALERT_LIMIT:   val = 32'h0000_0010;  // 16 recoveries in a row: fatal
       REG_ALERT_TIMEOUT: val = 32'h0000_0400;  // cycles for ALERT_n to rise
       REG_ALERT_QUIET:   val = 32'h0000_1000;  // 4096 cycles without recovery end a run
