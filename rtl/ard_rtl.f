@@ -8,6 +8,7 @@ rtl/safety/ard_safety_regs_pkg.sv
 rtl/pkg/ard_regs_map_pkg.sv
 rtl/pkg/ard_ecc_pkg.sv
 rtl/pkg/ard_dfi_pkg.sv
+rtl/cim/ard_cim_pkg.sv
 rtl/common/ard_sync.sv
 rtl/common/ard_rst_sync.sv
 rtl/common/ard_async_fifo.sv
@@ -67,4 +68,12 @@ rtl/wrpath/ard_wrpath_fwd.sv
 rtl/wrpath/ard_wrpath.sv
 rtl/rdret/ard_rdret_hold.sv
 rtl/rdret/ard_rdret.sv
+rtl/cim/ard_cim_cnt.sv
+rtl/cim/ard_cim_tcopy.sv
+rtl/cim/ard_cim_state.sv
+rtl/cim/ard_cim_check.sv
+rtl/cim/ard_cim_inj.sv
+rtl/cim/ard_cim_hist.sv
+rtl/cim/ard_cim_rec.sv
+rtl/cim/ard_cim.sv
 rtl/top/ard_ddrc.sv

@@ -4,9 +4,10 @@
 // an age matrix, wait counters with starvation flags, per-bank row-hit tags, RMW read requests
 // for partial lines (oldest first, one at a time), and retirement wr_retire_dly cycles after
 // issue (the alert window), never while a forward from the entry's write-buffer line is
-// pending. Entry i owns write-buffer line i.
+// pending and never while the alert recovery holds retirement. Entry i owns write-buffer line i.
 // States: pending -> issued (scheduler issue; the retire delay counts down) -> retiring (delay
-// over) -> free (retire pulse, at most one per cycle).
+// over) -> free (retire pulse, at most one per cycle); issued or retiring -> pending when the
+// alert recovery re-pends the entry (its WR was inside an alert window or blocked).
 // Latency: an insert or merge is visible to the CAM and the scheduler in the next cycle;
 // o_issued includes this cycle's issue; o_retire is combinational from registered state and
 // i_fwd_pending, and the entry is free from the next cycle.
@@ -81,7 +82,11 @@ module ard_wrq
   input  logic                                            i_rd_retire_valid,
   input  logic [CFG.RQ_IDX_W-1:0]                         i_rd_retire_idx,
   output logic                                            o_retire_valid,
-  output logic [CFG.WQ_IDX_W-1:0]                         o_retire_idx
+  output logic [CFG.WQ_IDX_W-1:0]                         o_retire_idx,
+  // Alert recovery (ard_cim): re-pend an issued entry, hold retirement
+  input  logic                                            i_repend_valid,
+  input  logic [CFG.WQ_IDX_W-1:0]                         i_repend_idx,
+  input  logic                                            i_retire_hold
 );
 
   localparam int unsigned N = CFG.WRQ_DEPTH;
@@ -132,6 +137,8 @@ module ard_wrq
   logic [IW-1:0]                          free_idx;
   logic [N-1:0]                           ins_vec;
   logic [N-1:0]                           issue_vec;
+  logic [N-1:0]                           repend_vec;
+  logic                                   repend_ok;
   logic [RN-1:0]                          rd_retire_vec;
   logic [N-1:0]                           retire_req;
   logic                                   retire_found;
@@ -174,6 +181,9 @@ module ard_wrq
     for (int i = 0; i < N; i++) begin
       ins_vec[i]   = i_ins_valid && (free_idx == IW'(i));
       issue_vec[i] = i_issue_valid && (i_issue_idx == IW'(i));
+      // Only an issued entry goes back to pending (a repeated or late re-pend is ignored).
+      repend_vec[i] = i_repend_valid && (i_repend_idx == IW'(i)) &&
+                      ((state_r[i] == WQ_ISSUED) || (state_r[i] == WQ_RETIRING));
     end
     for (int j = 0; j < RN; j++) begin
       rd_retire_vec[j] = i_rd_retire_valid && (i_rd_retire_idx == CFG.RQ_IDX_W'(j));
@@ -228,7 +238,7 @@ module ard_wrq
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      retire_req[i] = (state_r[i] == WQ_RETIRING) && !i_fwd_pending[i];
+      retire_req[i] = (state_r[i] == WQ_RETIRING) && !i_fwd_pending[i] && !i_retire_hold;
     end
   end
 
@@ -262,12 +272,16 @@ module ard_wrq
           end
         end
         WQ_ISSUED: begin
-          if (dly_r[i] == '0) begin
+          if (repend_vec[i]) begin
+            state_nxt[i] = WQ_PENDING;
+          end else if (dly_r[i] == '0) begin
             state_nxt[i] = WQ_RETIRING;
           end
         end
         WQ_RETIRING: begin
-          if (retire_vec[i]) begin
+          if (repend_vec[i]) begin
+            state_nxt[i] = WQ_PENDING;
+          end else if (retire_vec[i]) begin
             state_nxt[i] = WQ_FREE;
           end
         end
@@ -329,8 +343,10 @@ module ard_wrq
   end
 
   // Entries not yet issued
+  assign repend_ok = |repend_vec;
+
   always_comb begin
-    count_nxt = count_r + CW'(i_ins_valid) - CW'(i_issue_valid);
+    count_nxt = count_r + CW'(i_ins_valid) + CW'(repend_ok) - CW'(i_issue_valid);
   end
 
   always_ff @(posedge i_clk) begin
@@ -451,6 +467,24 @@ module ard_wrq
     o_rmw_valid |-> (state_r[o_rmw_idx] == WQ_PENDING));
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CW'(N));
+  // Re-pend cannot reorder writes: no other entry of the same line is issued and unretired
+  // (a later write to the line waits for this one's retirement, see ard_arb), and the entry
+  // waits for no read (a write waits for older reads of its line before it issues).
+  for (genvar i = 0; i < N; i++) begin : g_repend_sva
+    logic same_line_issued;
+    always_comb begin
+      same_line_issued = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        if ((j != i) && (addr_r[j] == addr_r[i]) &&
+            ((state_r[j] == WQ_ISSUED) || (state_r[j] == WQ_RETIRING))) begin
+          same_line_issued = 1'b1;
+        end
+      end
+    end
+    a_repend_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     repend_vec[i] |-> !same_line_issued && (rd_wait_r[i] == '0));
+  end
 `endif
 
 endmodule

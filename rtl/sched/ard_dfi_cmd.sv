@@ -1,10 +1,14 @@
 // ard_dfi_cmd: DFI 1:4 command output stage.
-// Function: places the row and column command on their DFI phases (DDR4 truth table: ACT_n,
-// RAS_n/CAS_n/WE_n also on A16..A14, BG, BA, A17..A0 with A10 = auto-precharge / all banks and
-// A12 = BL8), deselect (CS_n high) on the other phases, the even CA parity over ACT_n, RAS_n,
-// CAS_n, WE_n, BG, BA, A17..A0 (with CA parity enabled), CKE per rank (i_cke and the PDE/PDX/
-// SRE/SRX commands), ODT per rank from the programmed write/read ODT maps, and dfi_rddata_en
-// with dfi_rddata_cs_n on the four phases that start trddata_en phases after each RD.
+// Function: places the row and column command (the final commands after the command integrity
+// monitor's blocking) on their DFI phases (DDR4 truth table: ACT_n, RAS_n/CAS_n/WE_n also on
+// A16..A14, BG, BA, A17..A0 with A10 = auto-precharge / all banks and A12 = BL8), deselect
+// (CS_n high) on the other phases, the even CA parity over ACT_n, RAS_n, CAS_n, WE_n, BG, BA,
+// A17..A0 (with CA parity enabled; i_par_inv inverts it on a phase for the monitor's
+// diagnostic injection), CKE per rank (i_cke and the PDE/PDX/
+// SRE/SRX commands), ODT per rank from the programmed write/read ODT maps, dfi_rddata_en
+// with dfi_rddata_cs_n on the four phases that start trddata_en phases after each RD, and the
+// write-data mask: the phases (tphy_wrlat after the WR, 4 or 5 with write CRC) on which the
+// write path would send the data of a WR that the monitor blocked (i_wr_drop).
 // Latency: a command in i_row_cmd / i_col_cmd in cycle c is on the DFI in cycle c+1; every
 // output is registered.
 // Handshakes: none (the DFI command interface has no backpressure).
@@ -22,10 +26,14 @@ module ard_dfi_cmd
   // preambles; the queue index of a column command does not go to the DFI)
   input  dfi_cfg_t                                 i_dfi,
   input  tim_cfg_t                                 i_tim,
-  // Commands (the scheduler's registered outputs)
+  // Commands (the final commands of the command integrity monitor)
   input  row_cmd_t                                 i_row_cmd,
   input  col_cmd_t                                 i_col_cmd,
   // verilator lint_on UNUSEDSIGNAL
+  input  logic     [      DFI_PHASES-1:0]          i_par_inv,  // invert the CA parity
+  // A WR of the scheduler that the monitor blocked, on its phase
+  input  logic                                     i_wr_drop,
+  input  logic     [         PHASE_W-1:0]          i_wr_drop_phase,
   // Levels from the power manager and the initialization sequencer
   input  logic     [   CFG.NUM_RANKS-1:0]          i_cke,
   input  logic                                     i_reset_n,
@@ -44,7 +52,10 @@ module ard_dfi_cmd
   output logic     [      DFI_PHASES-1:0]                 o_dfi_parity_in,
   // DFI read data enable, per phase
   output logic     [      DFI_PHASES-1:0]                 o_dfi_rddata_en,
-  output logic     [      DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_rddata_cs_n
+  output logic     [      DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_rddata_cs_n,
+  // Write data enable mask of blocked WRs, per phase (registered, aligned with the write path's
+  // dfi_wrdata_en)
+  output logic     [      DFI_PHASES-1:0]                 o_wrdata_mask
 );
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
@@ -159,22 +170,33 @@ module ard_dfi_cmd
 
   // ---------------------------------------------------------------------------------------------
   // Phases: the row command, the column command, or deselect. Idle phases drive the deselect
-  // values (ACT_n, RAS_n, CAS_n, WE_n high, the rest low, parity of those: 0).
+  // values (ACT_n, RAS_n, CAS_n, WE_n high, the rest low, parity of those: 0). The parity of
+  // each slot's command is formed from the command fields, in parallel with the monitor's
+  // valid (its block decision), so that the block reaches only the phase multiplexer.
   // ---------------------------------------------------------------------------------------------
   ca_t  [DFI_PHASES-1:0] ca_nxt;
   logic [DFI_PHASES-1:0] par_nxt;
+  logic                  row_par;
+  logic                  col_par;
+  localparam logic DESELECT_PAR = ca_parity(
+      CA_DESELECT.act_n, CA_DESELECT.bg, CA_DESELECT.ba, CA_DESELECT.addr
+  );
 
   always_comb begin
+    row_par = ca_parity(row_ca.act_n, row_ca.bg, row_ca.ba, row_ca.addr);
+    col_par = ca_parity(col_ca.act_n, col_ca.bg, col_ca.ba, col_ca.addr);
     for (int q = 0; q < DFI_PHASES; q++) begin
       if (i_row_cmd.valid && (i_row_cmd.phase == PHASE_W'(q))) begin
-        ca_nxt[q] = row_ca;
+        ca_nxt[q]  = row_ca;
+        par_nxt[q] = row_par;
       end else if (i_col_cmd.valid && (i_col_cmd.phase == PHASE_W'(q))) begin
-        ca_nxt[q] = col_ca;
+        ca_nxt[q]  = col_ca;
+        par_nxt[q] = col_par;
       end else begin
-        ca_nxt[q] = CA_DESELECT;
+        ca_nxt[q]  = CA_DESELECT;
+        par_nxt[q] = DESELECT_PAR;
       end
-      par_nxt[q] = i_dfi.ca_parity_en &&
-          ca_parity(ca_nxt[q].act_n, ca_nxt[q].bg, ca_nxt[q].ba, ca_nxt[q].addr);
+      par_nxt[q] = i_dfi.ca_parity_en && (par_nxt[q] ^ i_par_inv[q]);
     end
   end
 
@@ -328,6 +350,50 @@ module ard_dfi_cmd
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Write-data mask of a blocked WR: its data phases, tphy_wrlat phases after its phase
+  // ---------------------------------------------------------------------------------------------
+  logic [DLY_W-1:0]              wrm_dly;
+  logic [LEN_W-1:0]              wrm_len;
+  logic [DFI_PHASES-1:0][0:0]    wrm_win;
+  logic [DFI_PHASES-1:0][0:0]    wrm_dlyd;
+  logic [DFI_PHASES-1:0]         wrm_nxt;
+
+  always_comb begin
+    wrm_dly = (i_dfi.tphy_wrlat > TIM_W'(DLY_MAX)) ? DLY_W'(DLY_MAX) : DLY_W'(i_dfi.tphy_wrlat);
+    wrm_len = RDEN_LEN + LEN_W'(i_dfi.wr_crc_en);
+  end
+
+  ard_dfi_cmd_win #(
+    .NR   (1),
+    .LEN_W(LEN_W)
+  ) u_wrm (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_start(i_wr_drop),
+    .i_phase(i_wr_drop_phase),
+    .i_mask (1'b1),
+    .i_len  (wrm_len),
+    .o_win  (wrm_win)
+  );
+
+  ard_dfi_cmd_dly #(
+    .W    (1),
+    .DEPTH(DLY_DEPTH)
+  ) u_wrm_dly (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_dly  (wrm_dly),
+    .i_x    (wrm_win),
+    .o_y    (wrm_dlyd)
+  );
+
+  always_comb begin
+    for (int q = 0; q < DFI_PHASES; q++) begin
+      wrm_nxt[q] = wrm_dlyd[q][0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Output registers. The command bus idles in deselect after reset, CKE follows i_cke (the
   // command state resets high), RESET_n follows i_reset_n.
   // ---------------------------------------------------------------------------------------------
@@ -338,6 +404,7 @@ module ard_dfi_cmd
   logic [DFI_PHASES-1:0]         reset_n_r;
   logic [DFI_PHASES-1:0]         rden_r;
   logic [DFI_PHASES-1:0][NR-1:0] rden_cs_n_r;
+  logic [DFI_PHASES-1:0]         wrm_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -348,6 +415,7 @@ module ard_dfi_cmd
       reset_n_r   <= '0;
       rden_r      <= '0;
       rden_cs_n_r <= '1;
+      wrm_r       <= '0;
     end else begin
       ca_r        <= ca_nxt;
       par_r       <= par_nxt;
@@ -356,6 +424,7 @@ module ard_dfi_cmd
       reset_n_r   <= {DFI_PHASES{i_reset_n}};
       rden_r      <= rden_nxt;
       rden_cs_n_r <= rden_cs_n_nxt;
+      wrm_r       <= wrm_nxt;
     end
   end
 
@@ -378,6 +447,8 @@ module ard_dfi_cmd
       o_dfi_rddata_cs_n[q] = rden_cs_n_r[q];
     end
   end
+
+  assign o_wrdata_mask = wrm_r;
 
 `ifndef SYNTHESIS
   // The two slots of one cycle are on different phases.

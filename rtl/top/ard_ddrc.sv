@@ -1,12 +1,13 @@
 // ard_ddrc: Arbor-DDRC top level.
 // Function: N AXI4 ports (one clock domain each), APB4 registers (own domain), controller and
 // DFI 1:4 in the controller domain. Connects the port front-ends, the collision/QoS arbiter,
-// the read and write queues, the scheduler, the timing engine, the DFI command stage, the write
-// path and the read return path, and synchronizes each domain's reset.
+// the read and write queues, the scheduler, the timing engine, the command integrity monitor,
+// the DFI command stage, the write path and the read return path, and synchronizes each
+// domain's reset.
 // Latency: see doc/architecture.rst (idle row-hit read budget).
 // Handshakes: AXI4, APB4, DFI 1:4 (see doc/integration.rst).
-// Units not yet built (refresh and power manager, command integrity monitor, scrub and error
-// log, DFI sequencer and safety supervisor) are not instantiated; the top-level outputs and
+// Units not yet built (refresh and power manager, scrub and error log, DFI sequencer and
+// safety supervisor) are not instantiated; the top-level outputs and
 // unit inputs that they will drive are held at their idle values here and listed in README.md.
 module ard_ddrc
   import ard_pkg::*;
@@ -475,6 +476,10 @@ module ard_ddrc
   logic [GBANK_W-1:0]            row_close_bank;
   logic                          row_close_all_valid;
   logic [MAX_RANKS-1:0]          row_close_all_rank;
+  // Alert recovery of the command integrity monitor to the write queue
+  logic                          cim_wq_repend_valid;
+  logic [CFG.WQ_IDX_W-1:0]       cim_wq_repend_idx;
+  logic                          cim_wq_retire_hold;
 
   ard_rdq #(
     .CFG(CFG)
@@ -579,7 +584,10 @@ module ard_ddrc
     .i_rd_retire_valid     (rq_retire_valid),
     .i_rd_retire_idx       (rq_retire_idx),
     .o_retire_valid        (wq_retire_valid),
-    .o_retire_idx          (wq_retire_idx)
+    .o_retire_idx          (wq_retire_idx),
+    .i_repend_valid        (cim_wq_repend_valid),
+    .i_repend_idx          (cim_wq_repend_idx),
+    .i_retire_hold         (cim_wq_retire_hold)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -599,10 +607,21 @@ module ard_ddrc
   logic                                  rd_credit_return;
   logic                                  row_hit_event;
 
-  // Maintenance requesters (refresh manager, DFI sequencer, recovery) are not yet built.
-  assign mnt_valid  = '0;
-  assign mnt_cmd    = '0;
-  assign mnt_urgent = '0;
+  // Maintenance requesters: the refresh manager and the DFI sequencer are not yet built; the
+  // alert recovery of the command integrity monitor drives MNT_RECOVERY.
+  logic     cim_halt;
+  logic     cim_mnt_valid;
+  row_cmd_t cim_mnt_cmd;
+  logic     cim_mnt_urgent;
+
+  always_comb begin
+    mnt_valid               = '0;
+    mnt_cmd                 = '0;
+    mnt_urgent              = '0;
+    mnt_valid[MNT_RECOVERY]  = cim_mnt_valid;
+    mnt_cmd[MNT_RECOVERY]    = cim_mnt_cmd;
+    mnt_urgent[MNT_RECOVERY] = cim_mnt_urgent;
+  end
 
   ard_sched #(
     .CFG(CFG)
@@ -636,7 +655,7 @@ module ard_ddrc
     .i_mnt_cmd             (mnt_cmd),
     .i_mnt_urgent          (mnt_urgent),
     .o_mnt_ack             (mnt_ack),
-    .i_halt                (1'b0),
+    .i_halt                (cim_halt),
     .i_rd_credit_return    (rd_credit_return),
     .o_row_cmd             (row_cmd),
     .o_col_cmd             (col_cmd),
@@ -670,6 +689,66 @@ module ard_ddrc
     .o_rank_ok (tm_rank_ok)
   );
 
+  // ---------------------------------------------------------------------------------------------
+  // Command integrity monitor: between the scheduler's registered commands and the DFI command
+  // stage (the timing engine, the write path and the read return path follow the scheduler's
+  // commands: a blocked read is retried by the read return path's missing-valid rule)
+  // ---------------------------------------------------------------------------------------------
+  row_cmd_t                cim_row_cmd;
+  col_cmd_t                cim_col_cmd;
+  logic [DFI_PHASES-1:0]   cim_par_inv;
+  logic [DFI_PHASES-1:0]   cim_wrdata_mask;
+  logic [DFI_PHASES-1:0]   wp_wrdata_en;
+  logic [DFI_PHASES-1:0][NR-1:0] wp_wrdata_cs_n;
+  logic                    cim_irq_alert;
+  logic                    cim_irq_cim;
+  // Fault pulses of the monitor and the alert recovery, named after their fault_src_t fields,
+  // for the fault collector
+  logic                    cim_fault_ca_alert;
+  logic                    cim_fault_crc_alert;
+  logic                    cim_fault_cim_viol;
+  logic                    cim_fault_replay_gap;
+  logic                    cim_fault_alert_limit;
+  logic                    cim_fault_alert_tmo;
+  logic                    cim_fault_tim_copy_par;
+
+  ard_cim #(
+    .CFG(CFG)
+  ) u_cim (
+    .i_clk                (i_clk),
+    .i_rst_n              (rst_n),
+    .i_reg_wr_valid       (reg_wr_valid),
+    .i_reg_wr_addr        (reg_wr_addr),
+    .i_reg_wr_data        (reg_wr_data),
+    .i_reg_wr_strb        (reg_wr_strb),
+    .i_ureg_addr          (ureg_addr),
+    .o_reg_rdata          (cim_reg_rdata),
+    .i_inject             (cfg.inject),
+    .i_row_cmd            (row_cmd),
+    .i_col_cmd            (col_cmd),
+    .o_row_cmd            (cim_row_cmd),
+    .o_col_cmd            (cim_col_cmd),
+    .o_par_inv            (cim_par_inv),
+    .i_dfi_alert_n        (i_dfi_alert_n),
+    .o_halt               (cim_halt),
+    .o_mnt_valid          (cim_mnt_valid),
+    .o_mnt_cmd            (cim_mnt_cmd),
+    .o_mnt_urgent         (cim_mnt_urgent),
+    .i_mnt_ack            (mnt_ack[MNT_RECOVERY]),
+    .o_wq_repend_valid    (cim_wq_repend_valid),
+    .o_wq_repend_idx      (cim_wq_repend_idx),
+    .o_wq_retire_hold     (cim_wq_retire_hold),
+    .o_irq_alert          (cim_irq_alert),
+    .o_irq_cim            (cim_irq_cim),
+    .o_fault_ca_alert     (cim_fault_ca_alert),
+    .o_fault_crc_alert    (cim_fault_crc_alert),
+    .o_fault_cim_viol     (cim_fault_cim_viol),
+    .o_fault_replay_gap   (cim_fault_replay_gap),
+    .o_fault_alert_limit  (cim_fault_alert_limit),
+    .o_fault_alert_tmo    (cim_fault_alert_tmo),
+    .o_fault_tim_copy_par (cim_fault_tim_copy_par)
+  );
+
   ard_dfi_cmd #(
     .CFG(CFG)
   ) u_dfi_cmd (
@@ -677,8 +756,11 @@ module ard_ddrc
     .i_rst_n           (rst_n),
     .i_dfi             (cfg.dfi),
     .i_tim             (cfg.tim),
-    .i_row_cmd         (row_cmd),
-    .i_col_cmd         (col_cmd),
+    .i_row_cmd         (cim_row_cmd),
+    .i_col_cmd         (cim_col_cmd),
+    .i_par_inv         (cim_par_inv),
+    .i_wr_drop         (col_cmd.valid && is_wr_cmd(col_cmd.cmd) && !cim_col_cmd.valid),
+    .i_wr_drop_phase   (col_cmd.phase),
     .i_cke             ({NR{1'b1}}),  // power manager not yet built: CKE held high
     .i_reset_n         (1'b1),        // DFI sequencer not yet built: RESET_n held high
     .o_dfi_address     (o_dfi_address),
@@ -694,8 +776,18 @@ module ard_ddrc
     .o_dfi_reset_n     (o_dfi_reset_n),
     .o_dfi_parity_in   (o_dfi_parity_in),
     .o_dfi_rddata_en   (o_dfi_rddata_en),
-    .o_dfi_rddata_cs_n (o_dfi_rddata_cs_n)
+    .o_dfi_rddata_cs_n (o_dfi_rddata_cs_n),
+    .o_wrdata_mask     (cim_wrdata_mask)
   );
+
+  // The write data of a WR that the monitor blocked stays off the DFI (the write path sends
+  // the data of every WR of the scheduler).
+  always_comb begin
+    for (int q = 0; q < DFI_PHASES; q++) begin
+      o_dfi_wrdata_en[q]   = wp_wrdata_en[q] && !cim_wrdata_mask[q];
+      o_dfi_wrdata_cs_n[q] = wp_wrdata_cs_n[q] | {NR{cim_wrdata_mask[q]}};
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Write path and read return path
@@ -764,8 +856,8 @@ module ard_ddrc
     .i_retire_valid    (wq_retire_valid),
     .i_retire_idx      (wq_retire_idx),
     .o_dfi_wrdata      (o_dfi_wrdata),
-    .o_dfi_wrdata_en   (o_dfi_wrdata_en),
-    .o_dfi_wrdata_cs_n (o_dfi_wrdata_cs_n),
+    .o_dfi_wrdata_en   (wp_wrdata_en),
+    .o_dfi_wrdata_cs_n (wp_wrdata_cs_n),
     .o_wbuf_ce         (wbuf_ce),
     .o_wbuf_ue         (wbuf_ue),
     .o_enc_par_err     (enc_par_err),
@@ -852,15 +944,17 @@ module ard_ddrc
   // Interfaces of units not yet built, held idle (listed in README.md): their registers read as
   // their reset values
   // ---------------------------------------------------------------------------------------------
-  assign cim_reg_rdata = (cim_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
-                       : cim_reg_reset(ureg_addr);
   assign refresh_reg_rdata = (refresh_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                            : refresh_reg_reset(ureg_addr);
   assign scrub_reg_rdata = (scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                          : scrub_reg_reset(ureg_addr);
   assign safety_reg_rdata = (safety_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                           : safety_reg_reset(ureg_addr);
-  assign unit_irq = '0;
+  always_comb begin
+    unit_irq                             = '0;
+    unit_irq[IRQ_ALERT - NUM_EVENT_IRQ]  = cim_irq_alert;
+    unit_irq[IRQ_CIM - NUM_EVENT_IRQ]    = cim_irq_cim;
+  end
   assign o_dfi_init_start       = 1'b0;
   assign o_dfi_ctrlupd_req      = 1'b0;
   assign o_dfi_phyupd_ack       = 1'b0;
