@@ -29,6 +29,7 @@ package ard_test_pkg;
   `include "ard_test_perf_rand2r.svh"
   `include "ard_test_perf_starve.svh"
   `include "ard_test_perf_idle_lat.svh"
+  `include "ard_test_cim_recovery.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -94,6 +95,10 @@ package ard_test_pkg;
       end
       "rank_mix": begin
         ard_test_rank_mix t = new(env, name, seed);
+        return t;
+      end
+      "cim_recovery": begin
+        ard_test_cim_recovery t = new(env, name, seed);
         return t;
       end
       "perf_seq": begin
