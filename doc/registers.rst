@@ -706,8 +706,11 @@ Device CE counters and marks (not yet built)
      - 0x00000000
      - [17:0] marked (failed) devices; software may set or clear a mark
 
-Command monitor, ALERT_n and replay (not yet built)
----------------------------------------------------
+Command monitor, ALERT_n and replay
+-----------------------------------
+
+Owned by ``ard_cim`` (``rtl/cim/ard_cim_regs_pkg.sv``; doc/units/cim.rst). Injection kinds
+of ``INJ_CTRL`` used by the monitor: CA parity (3), monitor rule (7), timing-copy parity (8).
 
 .. list-table::
    :header-rows: 1
@@ -722,37 +725,97 @@ Command monitor, ALERT_n and replay (not yet built)
      - CIM_CTRL
      - RW
      - 0x00000001
-     - [0] checking on, [1] blocking on
+     - [0] checking on, [1] blocking on, [2] no recovery on ALERT_n (pulses counted only), [3] flag a PRE to an idle bank
    * - 0x8C4
      - CIM_STATUS
      - W1C
      - 0x00000000
-     - [0] violation, [1] command blocked, [2] timing-copy parity error (W1C)
+     - [0] violation, [1] command blocked, [2] timing-copy parity error, [3] CA parity alert, [4] write-CRC alert, [5] replay gap, [6] alert limit reached, [7] ALERT_n timeout, [8] violation after the first (record kept), [9] injection applied
    * - 0x8C8
      - CIM_VIOL_INFO
      - RO
      - 0x00000000
-     - [3:0] command, [11:4] violated rule, [13:12] rank, [19:16] bank
+     - first violation while [0] of CIM_STATUS was clear: [3:0] command, [11:4] violated rule (doc/units/cim.rst), [13:12] rank, [19:16] bank {BG, BA}, [21:20] phase, [22] column slot, [23] blocked, [31] valid
+   * - 0x8CC
+     - CIM_VIOL_ADDR
+     - RO
+     - 0x00000000
+     - its address in line-address layout: the line of a column command, or rank, BG, BA and row of a row command
+   * - 0x8D0
+     - CIM_VIOL_COUNT
+     - RO
+     - 0x00000000
+     - [31:0] cycles with a violation (saturating)
+   * - 0x8D4
+     - CIM_BLOCK_COUNT
+     - RO
+     - 0x00000000
+     - [31:0] cycles with a blocked command (saturating)
+   * - 0x8D8
+     - CIM_STATE
+     - RO
+     - 0x00000000
+     - [2:0] recovery state (0 idle, 1 drain, 2 wait for ALERT_n, 3 PREA, 4 replay, 5 done, 6 fatal), [12:8] history entries, [23:16] consecutive recoveries
+   * - 0x8DC
+     - CIM_ALERT_WIN
+     - RW
+     - 0x000C100C
+     - [7:0] CA parity window, [15:8] write-CRC window (cycles before ALERT_n was seen), [23:16] ALERT_n pulse length (cycles) from which a pulse is CA parity
+   * - 0x8E0
+     - CIM_INJ_SEL
+     - RW
+     - 0x00000000
+     - [3:0] command code injected, [11:4] n - 1 (the n-th command of that code), [14:12] field (0 BA, 1 BG, 2 rank, 3 row, 4 column, 5 command), [15] move the command earlier instead
+   * - 0x8E4
+     - CIM_INJ_XOR
+     - RW
+     - 0x00000000
+     - [17:0] pattern XORed into the field; [1:0] phases earlier; [5:0] timing-copy parity bit
    * - 0x900
      - ALERT_COUNT
      - RO
      - 0x00000000
-     - [31:0] ALERT_n events
+     - [31:0] ALERT_n pulses (saturating)
    * - 0x904
      - REPLAY_COUNT
      - RO
      - 0x00000000
-     - [31:0] replays of the command history
+     - [31:0] recoveries completed (saturating)
    * - 0x908
      - ALERT_LIMIT
      - RW
      - 0x00000010
-     - [7:0] consecutive recoveries before a fatal fault
+     - [7:0] consecutive recoveries before a fatal fault (0: no limit)
    * - 0x90C
      - ALERT_TIMEOUT
      - RW
      - 0x00000400
-     - [15:0] cycles for ALERT_n to rise during recovery
+     - [15:0] cycles of ALERT_n low before a fatal fault
+   * - 0x910
+     - ALERT_CRC_COUNT
+     - RO
+     - 0x00000000
+     - [31:0] ALERT_n pulses taken as write CRC (saturating)
+   * - 0x914
+     - REPLAY_WR_COUNT
+     - RO
+     - 0x00000000
+     - [31:0] writes re-pended by recoveries (saturating)
+   * - 0x918
+     - REPLAY_MNT_COUNT
+     - RO
+     - 0x00000000
+     - [31:0] REF, MRS, ZQ re-issued by recoveries (saturating)
+   * - 0x91C
+     - REPLAY_GAP_COUNT
+     - RO
+     - 0x00000000
+     - [31:0] recoveries whose window the history did not cover (saturating)
+   * - 0x920
+     - ALERT_QUIET
+     - RW
+     - 0x00001000
+     - [15:0] cycles without recovery after which recoveries are no longer consecutive
 
 Scrub (not yet built)
 ---------------------

@@ -276,15 +276,51 @@
 #define ARD_REG_CIM_CTRL                0x8C0u
 #define ARD_CIM_CTRL_CHECK              (1u << 0)
 #define ARD_CIM_CTRL_BLOCK              (1u << 1)
+#define ARD_CIM_CTRL_REC_OFF            (1u << 2)
+#define ARD_CIM_CTRL_PRE_IDLE           (1u << 3)
 #define ARD_REG_CIM_STATUS              0x8C4u /* W1C */
 #define ARD_CIM_STATUS_VIOLATION        (1u << 0)
 #define ARD_CIM_STATUS_BLOCKED          (1u << 1)
 #define ARD_CIM_STATUS_COPY_PARITY      (1u << 2)
+#define ARD_CIM_STATUS_CA_ALERT         (1u << 3)
+#define ARD_CIM_STATUS_CRC_ALERT        (1u << 4)
+#define ARD_CIM_STATUS_REPLAY_GAP       (1u << 5)
+#define ARD_CIM_STATUS_ALERT_LIMIT      (1u << 6)
+#define ARD_CIM_STATUS_ALERT_TIMEOUT    (1u << 7)
+#define ARD_CIM_STATUS_VIOL_OVERFLOW    (1u << 8)
+#define ARD_CIM_STATUS_INJ_DONE         (1u << 9)
 #define ARD_REG_CIM_VIOL_INFO           0x8C8u
+#define ARD_CIM_VIOL_CMD(v)             ((v) & 0xFu)
+#define ARD_CIM_VIOL_RULE(v)            (((v) >> 4) & 0xFFu)
+#define ARD_CIM_VIOL_RANK(v)            (((v) >> 12) & 0x3u)
+#define ARD_CIM_VIOL_BANK(v)            (((v) >> 16) & 0xFu)
+#define ARD_CIM_VIOL_PHASE(v)           (((v) >> 20) & 0x3u)
+#define ARD_CIM_VIOL_COLUMN             (1u << 22)
+#define ARD_CIM_VIOL_BLOCKED            (1u << 23)
+#define ARD_CIM_VIOL_VALID              (1u << 31)
+#define ARD_REG_CIM_VIOL_ADDR           0x8CCu
+#define ARD_REG_CIM_VIOL_COUNT          0x8D0u
+#define ARD_REG_CIM_BLOCK_COUNT         0x8D4u
+#define ARD_REG_CIM_STATE               0x8D8u
+#define ARD_REG_CIM_ALERT_WIN           0x8DCu
+#define ARD_CIM_ALERT_WIN(par, crc, pw) (((uint32_t)(par) & 0xFFu) | \
+                                         (((uint32_t)(crc) & 0xFFu) << 8) | \
+                                         (((uint32_t)(pw) & 0xFFu) << 16))
+#define ARD_REG_CIM_INJ_SEL             0x8E0u
+#define ARD_CIM_INJ_SEL(cmd, n, field)  (((uint32_t)(cmd) & 0xFu) | \
+                                         ((((uint32_t)(n) - 1u) & 0xFFu) << 4) | \
+                                         (((uint32_t)(field) & 0x7u) << 12))
+#define ARD_CIM_INJ_SEL_EARLY           (1u << 15)
+#define ARD_REG_CIM_INJ_XOR             0x8E4u
 #define ARD_REG_ALERT_COUNT             0x900u
 #define ARD_REG_REPLAY_COUNT            0x904u
 #define ARD_REG_ALERT_LIMIT             0x908u
 #define ARD_REG_ALERT_TIMEOUT           0x90Cu
+#define ARD_REG_ALERT_CRC_COUNT         0x910u
+#define ARD_REG_REPLAY_WR_COUNT         0x914u
+#define ARD_REG_REPLAY_MNT_COUNT        0x918u
+#define ARD_REG_REPLAY_GAP_COUNT        0x91Cu
+#define ARD_REG_ALERT_QUIET             0x920u
 
 /* Scrub */
 #define ARD_REG_SCRUB_CTRL              0x940u

@@ -54,3 +54,260 @@ Timing conventions: a command on phase *q* of cycle *c* is at nCK 4 *c* + *q*. T
 ``i_row_cmd``/``i_col_cmd`` in cycle *c* reaches the DFI in cycle *c* + 1 (through the output
 register of ``ard_dfi_cmd``); the shadow state it creates is used by the checks from cycle *c* + 1
 on, and the two commands of one cycle are checked against each other in phase order.
+
+Structure
+=========
+
+==================  ===========================================================================
+module              function
+==================  ===========================================================================
+``ard_cim``         registers of the unit, violation record, counters, faults; instances below
+``ard_cim_tcopy``   copy of the timing, DFI and scheduler registers with one parity bit per
+                    register word; derived delay set (registered)
+``ard_cim_inj``     diagnostic injection in front of the checks (field change, early phase,
+                    CA parity inversion, timing-copy parity flip)
+``ard_cim_check``   the rules on the two commands of a cycle, the pair rules, blocking
+``ard_cim_state``   shadow bank and rank state: per bank open/row and counters, per bank group
+                    and per rank counters, power-down and self-refresh flags
+``ard_cim_cnt``     one counter: nCK until its constraint is met, with the rule that set it
+``ard_cim_hist``    16-entry command history of the replay
+``ard_cim_rec``     ALERT_n pulse measurement and the recovery sequence
+==================  ===========================================================================
+
+Pipeline and latency
+====================
+
+The checks are combinational between the scheduler's output register and the output register
+of ``ard_dfi_cmd``: every rule is a compare of a registered counter with the command's phase
+and a multiplexer over the banks, so no cycle is added. The idle read latency (requirements:
+at most 12 cycles beyond the PHY read latency) is unchanged by the monitor: the RD reaches the
+DFI in the cycle after the scheduler's output, as before. To keep the block decision short,
+``ard_dfi_cmd`` forms the CA parity of each slot's command from its fields in parallel with the
+checks; the block only selects the phase (deselect parity) at the end. The shadow state is
+written from the final commands, so a command of cycle *c* is seen by the checks from cycle
+*c* + 1 on, and the two commands of one cycle are checked against each other in phase order
+("Pair rules").
+
+Counters
+--------
+
+A counter holds V, the nCK from the start of the current cycle until its constraint is met; a
+command on phase *q* satisfies it when *q* >= V. A command on phase *q* with delay *d* loads
+*d* + *q*, which becomes *d* + *q* - 4 at the next cycle; every cycle V drops by 4 (to no less
+than 0); a counter with several loads keeps the largest, and a tag names the rule of that load
+(tRC or tRP, tRTP or tWR, tCCD or tWTR or the bus rule, tXP or tXS or tZQ), which is the rule
+reported when the counter is violated.
+
+Shadow state
+------------
+
+* Per bank: idle / open with its row, and the counters ACT-legal (tRC from its ACT, tRP from
+  a PRE, PREA or auto-precharge), PRE-legal (tRTP, tWR from its column commands), tRAS (from
+  its ACT) and column-legal (tRCD - AL). An ACT opens the bank; PRE, PREA (rank) and RDA/WRA
+  close it. The activating and precharging states of a bank are the open or idle state with
+  its tRCD or tRP counter running.
+* Per bank group of a rank: ACT (tRRD_L), RD (tCCD_L, tWTR_L), WR (tCCD_L).
+* Per rank: ACT (tRRD_S), tFAW (window ends of the last four ACTs), RD and WR (tCCD_S, tWTR_S,
+  and the data-bus rules against the other ranks), tRFC, tXP/tXS/tZQ, tMRD, tMOD, tRP before
+  REF/MRS/ZQ/SRE (from the last precharge of any bank of the rank, auto-precharge included),
+  power-down entry after a read or write burst, tCKE, and the power-down and self-refresh
+  flags (PDE/PDX, SRE/SRX). A rank is "MRS/ZQ/REF busy" while its tMOD, tZQ or tRFC counter runs.
+
+Rules
+=====
+
+The rules follow the test plan ("Fixed timing set", "Data-bus rules"), which takes its figures
+from the DDR4 SDRAM standard. Delays in nCK, from the nCK of the earlier command:
+
+=====================  ============================================================  =========
+rule                   delay                                                         counter
+=====================  ============================================================  =========
+tRCD                   ACT to RD/WR: tRCD - AL, at least 1                           bank
+tRC / tRP              ACT to ACT: tRC; PRE/PREA of an open bank to ACT: tRP;        bank
+                       RDA/WRA to ACT: auto-precharge start + tRP
+tRAS / tRTP / tWR      ACT to PRE: tRAS; RD to PRE: AL + tRTP; WR to PRE:            bank
+                       AL + CWL + 4 + tWR (+ wr_crc_dm with write CRC); the
+                       auto-precharge starts at the later of RD/WR + that delay and
+                       ACT + tRAS
+tRRD_L / tRRD_S        ACT to ACT, same bank group / same rank                       group, rank
+tFAW                   fifth ACT after the first of four                             rank
+tCCD_L / tCCD_S        RD/WR to RD, RD to WR; WR to WR at least 4 nCK (5 with write  group, rank
+                       CRC)
+tWTR_L / tWTR_S        WR to RD: CWL + 4 + tWTR (+ wr_crc_dm)                        group, rank
+bus                    RD to RD of another rank: 4 + rtr_rd (+1 with 2 nCK read      rank
+                       preamble); WR to WR of another rank: 4 (5 with CRC) + rtr_wr
+                       (+1); WR to RD of another rank: CWL + 4 (5) + rtr_rd (+1) - CL;
+                       RD to WR of any rank: CL + 4 + 2 + rtw_extra (+1) - CWL; each
+                       at least 1
+tRFC, tXP, tXS, tZQ    REF, PDX, SRX, ZQCS/ZQCL to any command of the rank           rank
+tMRD / tMOD            MRS to MRS / MRS to any other command                         rank
+tRP (idle)             last precharge to REF, MRS, ZQCS, ZQCL, SRE                   rank
+PDEN                   RD to PDE: RL + 4 + 1; WR to PDE: WL + 4 + tWR (+ wr_crc_dm)  rank
+                       (RL, WL with PL)
+tCKE                   PDE/SRE/PDX/SRX to the next CKE change: tCKE (tCKE + 1 from   rank
+                       SRE to SRX)
+=====================  ============================================================  =========
+
+State rules: ACT to an open bank; RD/WR to a closed bank; RD/WR whose line lies in another row
+than the open one (the column command carries its line address: a scheduler fault that the
+DRAM would execute on the wrong row); REF, MRS, ZQCS, ZQCL or SRE with a bank of the rank open;
+any command but PDX in power-down, any but SRX in self-refresh, PDX or SRX outside them; a
+command to a rank that is not populated (``rank_en``); a command code outside its slot (RD/WR in
+the row slot, anything but RD/RDA/WR/WRA in the column slot); two commands on one phase (the
+column command is flagged: ``ard_dfi_cmd`` gives the phase to the row command); a command on an
+odd nCK with gear-down on. A PRE to an idle bank is legal in DDR4 (the standard treats it as a
+no-operation for that bank, the device model accepts it): it is not a violation and changes no
+state, unless ``CIM_CTRL[3]`` asks to flag it (a scheduler never sends one, so the flag finds
+bank-state faults early).
+
+CA parity latency: PL delays every command inside the device by the same amount, so it cancels
+in every command-to-command rule; it counts only for power-down entry, where CKE (not delayed by
+PL) follows a data burst. The device model of the testbench adds PL to tWR and tWTR (it uses WL
+with PL there); with CA parity on it is stricter than the monitor and the timing engine by PL.
+
+The monitor is never stricter than the standard's rules, so that a legal stream is never
+flagged: its write-CRC burst counts 4 nCK for tWR and tWTR (the test plan's "BL8 part"), where
+the timing engine adds the tenth beat, and its read-to-write rule has no read-preamble term.
+
+Pair rules
+----------
+
+The row and the column command of one cycle are checked in phase order; the later one sees the
+earlier one only if the earlier one passes (is not blocked). A rank command (PREA, REF, MRS, ZQ,
+PDE, PDX, SRE, SRX) and a column command of the same rank in one cycle are a violation of the
+later one (every such delay exceeds 3 nCK); an ACT followed by a column command to its bank is
+checked against tRCD - AL in phases; a PRE followed by a column command to its bank makes it a
+column command to a closed bank; a column command followed by a PRE of its bank is checked
+against tRTP/tWR; a column command followed by an ACT to its bank is a violation.
+
+Blocking
+========
+
+``CIM_CTRL[0]`` turns the checks on (reset: on), ``CIM_CTRL[1]`` blocking (reset: off). With
+blocking on, a violating command leaves the monitor with ``valid`` cleared, so ``ard_dfi_cmd``
+puts a deselect on its phase, and the shadow state does not take it. A column command that
+depends on a blocked ACT (same bank, later phase of this cycle, or any later cycle) then finds
+its bank closed in the shadow state and is blocked as well; this covers the case of the
+specification where the monitor blocks a row command in the same cycle that the scheduler issues
+the column command that depends on it. Every block starts the recovery (below), which stops
+queue commands, precharges every rank (so the scheduler's bank state, which still holds the
+blocked ACT as open, agrees with the DRAM again), re-pends blocked writes and re-issues blocked
+REF/MRS/ZQ. A blocked read gets no ``dfi_rddata_valid``: the read return path retries a read
+line whose valid is missing (with its own limit of ``retry_max``, then SLVERR), so the read is
+neither lost nor answered with wrong data. The timing engine, the write path and the read return
+path follow the scheduler's commands, blocked ones included (the timing engine is therefore
+more conservative after a block, never less).
+
+The write data of a blocked WR still leaves the write path on its data phases (``dfi_wrdata_en``
+without a WR on the bus); the DRAM ignores it, and the device model of the testbench reports it
+as a DFI error (``DFI_WREN``), which a test that plants blocks must accept.
+
+Alert window
+============
+
+Timing from a command that the scheduler has in its output in cycle *s* (on the DFI in cycle
+*s* + 1, nCK 4 (*s* + 1) + *q*):
+
+* CA parity: the DRAM drives ALERT_n low at most PL + tPAR_ALERT_ON after the failing command;
+  tPAR_ALERT_ON is at most PL + 6 ns, that is PL + 10 nCK at DDR4-3200 (test plan), so at most
+  2 PL + 10 + 3 (phase) = 31 nCK (PL = 8) after the start of cycle *s* + 1: 8 cycles. The PHY
+  returns ALERT_n with at most 2 cycles of delay (assumed; the test PHY returns it in the next
+  cycle) and the monitor registers it once: the alert is seen at most 1 + 8 + 2 + 1 = 12 cycles
+  after *s*. The default CA parity window (``CIM_ALERT_WIN[7:0]``) is 12 cycles back from the
+  cycle in which ALERT_n is seen low. The DRAM ignores every command from the failing one until
+  ALERT_n rises (tPAR_ALERT_PW, 96 to 192 nCK), so the window ends when the replay starts (after
+  ALERT_n has risen).
+* Write CRC: ALERT_n falls at most tCRC_ALERT (13 nCK) after the last beat of the failing write,
+  which ends WL + 5 nCK after the WR (10 beats, WL = AL + CWL + PL). With the test plan's ranges
+  (AL = 0, CWL up to 20) and CA parity off, the alert is at most 20 + 5 + 13 + 3 = 41 nCK after
+  the start of cycle *s* + 1: 11 cycles, seen after 1 + 11 + 2 + 1 = 15 cycles; with CA parity on
+  (PL = 6) at most 16 cycles. The default write-CRC window (``CIM_ALERT_WIN[15:8]``) is 16 cycles.
+  A longer write latency needs a longer window, and ``SCHED_RETIRE`` (``wr_retire_dly``) at least
+  as long: a write must still be in the write queue when its alert is seen. The window ends when
+  the replay starts; the writes issued after the alert but before the halt took effect are
+  re-issued too, which is harmless (same data, no newer write to the line can be in flight).
+* Pulse class: a CA parity pulse lasts 96 to 192 nCK (24 to 48 cycles), a write-CRC pulse 6 to
+  10 nCK (at most 3 cycles); a pulse of ``CIM_ALERT_WIN[23:16]`` cycles (default 12) or more is
+  taken as CA parity. The window of the recovery is chosen by the class of the first pulse.
+
+Recovery
+========
+
+Trigger: ALERT_n seen low (unless ``CIM_CTRL[2]`` turns recovery off: then pulses are only
+counted and classified), or a block. Sequence:
+
+1. Halt: ``o_halt`` to the scheduler (no queue commands; maintenance commands still pass) and
+   ``o_wq_retire_hold`` to the write queue (no write retires until the recovery ends; the hold
+   also covers the cycle in which ALERT_n is first seen).
+2. Drain: 4 + (``tphy_wrlat`` + 8) / 4 cycles, so that the write data of the last WR (in the
+   scheduler's output at most two cycles after the halt) has left the DFI.
+3. Wait for ALERT_n high, with the timeout ``ALERT_TIMEOUT`` (cycles of ALERT_n low; beyond it the
+   fault ``alert_tmo`` and the halt stays on until reset).
+4. PREA of every populated rank that is not in power-down or self-refresh (the monitor's own
+   rank state), through ``MNT_RECOVERY``, one after the other. After a CA parity alert the DRAM
+   has closed its banks itself; the PREA brings the scheduler's and the queues' bank state and
+   the monitor's shadow state to the same closed state.
+5. Replay, from the oldest history entry on (history frozen): a WR/WRA of the window, or a
+   blocked one, sends its write-queue entry back to pending (its data is still in the write
+   buffer, since the entry has not retired); a REF, MRS, ZQCS or ZQCL of the window, or a
+   blocked one, is re-issued through ``MNT_RECOVERY``, in the original order. The scheduler
+   issues fresh ACTs for the re-pended writes. Reads of the window are not replayed: a read that
+   the DRAM ignored (or that the monitor blocked) returns no ``dfi_rddata_valid`` and is retried
+   by the read return path's missing-valid rule.
+6. Done: the history is cleared, the halt released, ``REPLAY_COUNT`` counts, and ``IRQ_ALERT``
+   pulses for a recovery that an alert started.
+
+History: 16 entries of the commands a replay needs (WR, WRA, REF, MRS, ZQCS, ZQCL; reads, ACT and
+PRE are never replayed), with the cycle time stamp and a blocked flag. If the window is not
+covered, that is an entry inside the window was overwritten (more than 16 such commands in the
+window), such a command came while the history was frozen, a blocked entry was lost, or the
+window reaches further back than ``wr_retire_dly`` (a write of the window may already have
+retired), the fault ``replay_gap`` is raised (uncorrectable: the lost writes cannot be named)
+and ``REPLAY_GAP_COUNT`` counts; the replay goes on with what it has. It is never a silent loss.
+An alert that starts after the window was fixed (during PREA or replay), or a block during the
+replay, starts another recovery afterwards.
+
+Ordering: the arbiter's hazard rules (CAM) keep two writes to one line, and a read and a write to
+one line, from being inside the window at once: a later write to a line waits until the earlier
+one retires, a write waits for older reads of its line to retire, and a read of a queued write is
+served from the write buffer. Re-pending therefore cannot reorder accesses to a line. The write
+queue checks this with an assertion at every re-pend (no other entry of the line is issued and
+unretired, and the entry waits for no read).
+
+Consecutive alerts: a recovery that starts less than ``ALERT_QUIET`` cycles (default 4096) after
+the previous one is consecutive; when ``ALERT_LIMIT`` (default 16; 0: no limit) consecutive
+recoveries have run, the next trigger raises ``alert_limit`` (fatal) and the halt stays on until
+reset.
+
+Timing copy
+===========
+
+The copy holds the 32 timing registers, ``TIM_PREAMBLE``, the five DFI registers and the three
+scheduler registers, decoded from the register write stream with the register map's own packing
+(``cfg_write``), reset to the configuration's defaults. Each word has an even-parity bit written
+with it; every cycle each word is checked against its bit, and a mismatch sets
+``CIM_STATUS[2]`` and pulses the fault ``tim_copy_par`` (fatal) once per error. The checks go on
+with the copy as it is. Registers are expected to change only while no command is issued, as for
+the timing engine.
+
+Injection
+=========
+
+``INJ_CTRL`` (enable, once, kind) selects the kind; ``CIM_INJ_SEL`` the command code, the count
+*n* (the *n*-th command of that code after a write to ``INJ_CTRL`` or ``CIM_INJ_SEL``) and the
+field, ``CIM_INJ_XOR`` the pattern. Kinds:
+
+* monitor rule (7): the *n*-th command is changed in front of the checks: bank, bank group, rank,
+  row (ACT row, MRS op code, or the line row of a column command), column, or the command code
+  (kept inside the slot's commands for a column command), XOR with the pattern; or, with
+  ``CIM_INJ_SEL[15]``, moved ``CIM_INJ_XOR[1:0]`` phases earlier. Software proves that the monitor
+  flags it (``CIM_STATUS``, ``CIM_VIOL_INFO``); a field change that keeps the command legal (for
+  example a bank change to another idle bank with its timing met) is not a violation, and the
+  changed command reaches the DRAM.
+* CA parity (3): the CA parity of the *n*-th command's phase is inverted, so the DRAM flags a
+  parity error and the recovery runs.
+* timing-copy parity (8): parity bit ``CIM_INJ_XOR[5:0]`` of the copy is inverted once (words in
+  the order of "Timing copy": 0..31 timing, 32 preamble, 33..37 DFI, 38..40 scheduler).
+
+With "once", one injection per restart; otherwise every *n*-th command. ``CIM_STATUS[9]`` records
+that an injection was applied.
