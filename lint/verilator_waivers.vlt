@@ -14,21 +14,17 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ard_csr_pkg.sv" -match "*INJ_*"
 // safety supervisor); each is listed in README.md under "Not yet built".
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_test_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_alert_n'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_init_complete'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_ctrlupd_ack'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_phyupd_req'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_phyupd_type'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_lp_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_quiesce_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'reg_wr_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'port_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'rq_mnt_scrub_ok'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'mnt_ack'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_*'*"
+// The read return path's error address and syndrome go to the error log (not yet built).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_syndrome'*"
 
 // Register addresses of the unit register packages that their units (not yet built) will
 // decode; each waiver goes when its unit lands.
 lint_off -rule UNUSEDPARAM -file "*rtl/cim/ard_cim_regs_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/scrub/ard_scrub_regs_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/safety/ard_safety_regs_pkg.sv"

@@ -33,6 +33,7 @@ rtl/port/ard_port_freelist.sv
 rtl/port/ard_port_rd.sv
 rtl/port/ard_port_rob.sv
 rtl/port/ard_port_wr.sv
+rtl/port/ard_port_wdog.sv
 rtl/port/ard_port.sv
 rtl/arb/ard_arb_cam.sv
 rtl/arb/ard_arb_grant.sv
@@ -67,4 +68,8 @@ rtl/wrpath/ard_wrpath_fwd.sv
 rtl/wrpath/ard_wrpath.sv
 rtl/rdret/ard_rdret_hold.sv
 rtl/rdret/ard_rdret.sv
+rtl/safety/ard_dfi_seq_upd.sv
+rtl/safety/ard_dfi_seq.sv
+rtl/safety/ard_safety_tmo.sv
+rtl/safety/ard_safety.sv
 rtl/top/ard_ddrc.sv

@@ -83,10 +83,10 @@ class ard_reg_model;
     bit [31:0]   init_op_reset[16];
     bit [31:0]   init_arg_reset[16];
     // Default initialization list: DDR4 power-up with the test plan's mode registers.
-    init_op_reset = '{32'h1, 32'h7, 32'h2, 32'h7, 32'h4, 32'h7, 32'h35, 32'h65, 32'h55, 32'h45,
-                      32'h25, 32'h15, 32'h05, 32'h06, 32'h0, 32'h0};
-    init_arg_reset = '{32'h0, 32'h1_3880, 32'h0, 32'h3_0d40, 32'h0, 32'h90, 32'h0, 32'h800,
-                       32'h0, 32'h0, 32'h28, 32'h1, 32'hd50, 32'h0, 32'h0, 32'h0};
+    init_op_reset = '{32'h1, 32'h7, 32'h2, 32'h7, 32'h4, 32'h1007, 32'h35, 32'h65, 32'h55,
+                      32'h45, 32'h25, 32'h15, 32'h05, 32'h06, 32'h1007, 32'h9};
+    init_arg_reset = '{32'h0, 32'h1_3880, 32'h0, 32'h3_0d40, 32'h0, 32'h240, 32'h0, 32'h800,
+                       32'h0, 32'h0, 32'h28, 32'h1, 32'hd50, 32'h0, 32'h400, 32'h0};
     tim_name = '{"cl", "cwl", "al", "pl", "rcd", "rp", "ras", "rc", "rtp", "wr", "ccd_s",
                  "ccd_l", "rrd_s", "rrd_l", "wtr_s", "wtr_l", "faw", "rfc", "refi", "xp", "xs",
                  "mrd", "mod", "zqcs", "zqcl", "cke", "cksre", "cksrx", "rtr_rd", "rtr_wr",
@@ -193,9 +193,16 @@ class ard_reg_model;
     add_reg("REF_PD_IDLE", 12'h408, 32'h0, 32'hffff, 32'hffff_ffff, ACC_RW);
     add_reg("REF_SR_IDLE", 12'h40c, 32'h0, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("INJ_CTRL", 12'h440, 32'h0, 32'hff1f_7ff3, 32'hffff_ffff, ACC_RW);
-    // Registers of units not yet built: reset value, writes accepted (RO refused), no effect.
+    // Fault collector (ard_safety).
     add_reg("FAULT_STATUS", 12'h800, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
-    add_reg("FAULT_ENABLE", 12'h804, 32'h7, 32'h0, 32'hffff_ffff, ACC_RW);
+    add_reg("FAULT_ENABLE", 12'h804, 32'h7, 32'h7, 32'hffff_ffff, ACC_RW);
+    add_reg("FAULT_SRC_STATUS", 12'h808, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
+    add_reg("FAULT_SRC_ENABLE", 12'h80c, 32'h03ff_ffff, 32'h03ff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("FAULT_SEV0", 12'h810, 32'h9412_5454, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("FAULT_SEV1", 12'h814, 32'h000a_aaaa, 32'h000f_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("FAULT_TEST", 12'h818, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
+    add_reg("FAULT_CTRL", 12'h81c, 32'h0, 32'h1, 32'hffff_ffff, ACC_RW);
+    // Registers of units not yet built: reset value, writes accepted (RO refused), no effect.
     for (int i = 0; i < 9; i++) begin
       add_reg($sformatf("ELOG%0d", i), 12'h820 + 12'(4 * i), 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
     end
@@ -215,21 +222,31 @@ class ard_reg_model;
     add_reg("SCRUB_CTRL", 12'h940, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("SCRUB_INTERVAL", 12'h944, 32'h0001_0000, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("SCRUB_STATUS", 12'h948, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
-    add_reg("INIT_CTRL", 12'ha00, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
-    add_reg("INIT_STATUS", 12'ha04, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
-    add_reg("TMO_INIT", 12'ha10, 32'h0010_0000, 32'h0, 32'hffff_ffff, ACC_RW);
-    add_reg("TMO_CTRLUPD", 12'ha14, 32'h1000, 32'h0, 32'hffff_ffff, ACC_RW);
-    add_reg("TMO_PHYUPD", 12'ha18, 32'h1000, 32'h0, 32'hffff_ffff, ACC_RW);
-    add_reg("TMO_LP", 12'ha1c, 32'h400, 32'h0, 32'hffff_ffff, ACC_RW);
+    // DFI sequencer and safety supervisor (ard_dfi_seq, ard_safety). INIT_STATUS is read while
+    // the list waits in step 1 (RESET_n low for 200 us): busy and PHY handshake done.
+    add_reg("INIT_CTRL", 12'ha00, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
+    add_reg("INIT_STATUS", 12'ha04, 32'ha, 32'h0, 32'h0000_000f, ACC_RO);
+    add_reg("MRS_CMD", 12'ha08, 32'h0, 32'h03ff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("UPD_CTRL", 12'ha0c, 32'h10, 32'h1f, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_INIT", 12'ha10, 32'h0010_0000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_CTRLUPD", 12'ha14, 32'h1000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_PHYUPD", 12'ha18, 32'h1000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_LP", 12'ha1c, 32'h400, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_PHYUPD1", 12'ha20, 32'h1000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_PHYUPD2", 12'ha24, 32'h1000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_PHYUPD3", 12'ha28, 32'h1000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("TMO_PHYUPD_RESP", 12'ha2c, 32'h200, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("CTRLUPD_INTERVAL", 12'ha30, 32'h0, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
     for (int n = 0; n < 16; n++) begin
-      add_reg($sformatf("INIT_STEP_OP%0d", n), 12'ha80 + 12'(8 * n), init_op_reset[n], 32'h0,
+      add_reg($sformatf("INIT_STEP_OP%0d", n), 12'ha80 + 12'(8 * n), init_op_reset[n], 32'h1fff,
               32'hffff_ffff, ACC_RW);
-      add_reg($sformatf("INIT_STEP_ARG%0d", n), 12'ha84 + 12'(8 * n), init_arg_reset[n], 32'h0,
-              32'hffff_ffff, ACC_RW);
+      add_reg($sformatf("INIT_STEP_ARG%0d", n), 12'ha84 + 12'(8 * n), init_arg_reset[n],
+              32'hff_ffff, 32'hffff_ffff, ACC_RW);
     end
-    add_reg("WDOG_PORT", 12'hb00, 32'h0010_0000, 32'h0, 32'hffff_ffff, ACC_RW);
-    add_reg("WDOG_REFRESH", 12'hb04, 32'h8000, 32'h0, 32'hffff_ffff, ACC_RW);
-    add_reg("WDOG_PROGRESS", 12'hb08, 32'h0010_0000, 32'h0, 32'hffff_ffff, ACC_RW);
+    add_reg("WDOG_PORT", 12'hb00, 32'h0010_0000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("WDOG_REFRESH", 12'hb04, 32'h8000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("WDOG_PROGRESS", 12'hb08, 32'h0010_0000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("WDOG_PORT_INFO", 12'hb0c, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
   endfunction
 
   function int find_reg(string name);

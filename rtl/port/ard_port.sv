@@ -97,7 +97,12 @@ module ard_port
   input  logic                          i_rob_wr_err,    // answer the line's beats SLVERR
   // Status
   output logic                          o_par_err,       // pulse: AXI address or W parity error
-  output logic                          o_busy           // a transaction is outstanding
+  output logic                          o_busy,          // a transaction is outstanding
+  // Transaction watchdog (ard_port_wdog)
+  input  logic                          i_wdog_tick,     // age step from the supervisor
+  output logic                          o_wdog_fire,     // pulse: a transaction passed the limit
+  output logic                          o_wdog_fire_wr,  // 1: it is a write
+  output logic [AXI_ID_W-1:0]           o_wdog_fire_id
 );
   // FIFO depths: a pointer takes two destination-clock cycles to cross and its answer two
   // source-clock cycles back, so about six source cycles of entries are in flight; 16 entries
@@ -450,6 +455,25 @@ module ard_port
 
   assign o_par_err = (perr_cnt_r != '0);
   assign o_busy    = busy_r;
+
+  ard_port_wdog #(
+    .CFG(CFG)
+  ) u_wdog (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_tick        (i_wdog_tick),
+    .i_rd_start    (ar_valid && ar_ready),
+    .i_rd_start_id (ar_head.id),
+    .i_rd_end      (r_valid && r_ready && r_last),
+    .i_rd_end_id   (r_id),
+    .i_wr_start    (aw_valid && aw_ready),
+    .i_wr_start_id (aw_head.id),
+    .i_wr_end      (b_valid && b_ready),
+    .i_wr_end_id   (b_id),
+    .o_fire        (o_wdog_fire),
+    .o_fire_wr     (o_wdog_fire_wr),
+    .o_fire_id     (o_wdog_fire_id)
+  );
 
   // verilator lint_off UNUSEDSIGNAL
   // (exclusive access is not supported and answered OKAY; cache and protection attributes do

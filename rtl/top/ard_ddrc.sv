@@ -5,9 +5,10 @@
 // path and the read return path, and synchronizes each domain's reset.
 // Latency: see doc/architecture.rst (idle row-hit read budget).
 // Handshakes: AXI4, APB4, DFI 1:4 (see doc/integration.rst).
-// Units not yet built (refresh and power manager, command integrity monitor, scrub and error
-// log, DFI sequencer and safety supervisor) are not instantiated; the top-level outputs and
-// unit inputs that they will drive are held at their idle values here and listed in README.md.
+// The DFI sequencer and the safety supervisor run initialization, DFI updates, timeouts,
+// watchdogs and the fault outputs. Units not yet built (refresh and power manager, command
+// integrity monitor, scrub and error log) are not instantiated; the top-level outputs and unit
+// inputs that they will drive are held at their idle values here and listed in README.md.
 module ard_ddrc
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -229,6 +230,10 @@ module ard_ddrc
   logic                                  rob_wr_err;
   logic [P-1:0]                          port_par_err;
   logic [P-1:0]                          port_busy;
+  logic                                  wdog_tick;
+  logic [P-1:0]                          wdog_fire;
+  logic [P-1:0]                          wdog_fire_wr;
+  logic [P-1:0][AXI_ID_W-1:0]            wdog_fire_id;
 
   for (genvar p = 0; p < P; p++) begin : g_port
     ard_port #(
@@ -301,7 +306,11 @@ module ard_ddrc
       .i_rob_wr_data     (rob_wr_data),
       .i_rob_wr_err      (rob_wr_err),
       .o_par_err         (port_par_err[p]),
-      .o_busy            (port_busy[p])
+      .o_busy            (port_busy[p]),
+      .i_wdog_tick       (wdog_tick),
+      .o_wdog_fire       (wdog_fire[p]),
+      .o_wdog_fire_wr    (wdog_fire_wr[p]),
+      .o_wdog_fire_id    (wdog_fire_id[p])
     );
   end
 
@@ -599,10 +608,29 @@ module ard_ddrc
   logic                                  rd_credit_return;
   logic                                  row_hit_event;
 
-  // Maintenance requesters (refresh manager, DFI sequencer, recovery) are not yet built.
-  assign mnt_valid  = '0;
-  assign mnt_cmd    = '0;
-  assign mnt_urgent = '0;
+  // Maintenance requesters: the DFI sequencer; the refresh manager and the recovery sequence
+  // are not yet built (held idle).
+  logic     seq_mnt_valid;
+  row_cmd_t seq_mnt_cmd;
+  logic     seq_mnt_urgent;
+  always_comb begin
+    mnt_valid               = '0;
+    mnt_cmd                 = '0;
+    mnt_urgent              = '0;
+    mnt_valid[MNT_DFI_SEQ]  = seq_mnt_valid;
+    mnt_cmd[MNT_DFI_SEQ]    = seq_mnt_cmd;
+    mnt_urgent[MNT_DFI_SEQ] = seq_mnt_urgent;
+  end
+
+  // Halt requests of queue issue: the DFI sequencer (initialization, PHY and controller
+  // updates), the fault collector (fatal fault with FAULT_CTRL.halt) and the command integrity
+  // monitor's recovery.
+  logic          halt_seq;
+  logic          halt_fault;
+  logic          halt_cim;
+  logic          seq_reset_n;  // DFI sequencer levels to the DFI command stage
+  logic [NR-1:0] seq_cke;
+  assign halt_cim = 1'b0;  // command integrity monitor (ard_cim) not yet built
 
   ard_sched #(
     .CFG(CFG)
@@ -636,7 +664,7 @@ module ard_ddrc
     .i_mnt_cmd             (mnt_cmd),
     .i_mnt_urgent          (mnt_urgent),
     .o_mnt_ack             (mnt_ack),
-    .i_halt                (1'b0),
+    .i_halt                (halt_seq || halt_fault || halt_cim),
     .i_rd_credit_return    (rd_credit_return),
     .o_row_cmd             (row_cmd),
     .o_col_cmd             (col_cmd),
@@ -679,8 +707,8 @@ module ard_ddrc
     .i_tim             (cfg.tim),
     .i_row_cmd         (row_cmd),
     .i_col_cmd         (col_cmd),
-    .i_cke             ({NR{1'b1}}),  // power manager not yet built: CKE held high
-    .i_reset_n         (1'b1),        // DFI sequencer not yet built: RESET_n held high
+    .i_cke             (seq_cke),      // initialization list; power-down by PDE/PDX/SRE/SRX
+    .i_reset_n         (seq_reset_n),
     .o_dfi_address     (o_dfi_address),
     .o_dfi_bank        (o_dfi_bank),
     .o_dfi_bg          (o_dfi_bg),
@@ -820,6 +848,137 @@ module ard_ddrc
   );
 
   // ---------------------------------------------------------------------------------------------
+  // DFI sequencer and safety supervisor
+  // ---------------------------------------------------------------------------------------------
+  logic          seq_init_done;
+  logic          seq_irq_init_done;
+  reg_data_t     seq_reg_rdata;
+  reg_data_t     sup_reg_rdata;
+  logic          sup_irq_fault;
+  logic          sup_tmo_init;
+  logic          sup_tmo_ctrlupd;
+  logic          sup_tmo_phyupd;
+  logic          sup_wdog_port;
+  logic          sup_wdog_refresh;
+  logic          sup_wdog_progress;
+  fault_src_t    fault_src;
+
+  ard_dfi_seq #(
+    .CFG(CFG)
+  ) u_dfi_seq (
+    .i_clk               (i_clk),
+    .i_rst_n             (rst_n),
+    .i_dfi               (cfg.dfi),
+    .i_reg_wr_valid      (reg_wr_valid),
+    .i_reg_wr_addr       (reg_wr_addr),
+    .i_reg_wr_data       (reg_wr_data),
+    .i_reg_wr_strb       (reg_wr_strb),
+    .i_ureg_addr         (ureg_addr),
+    .o_reg_rdata         (seq_reg_rdata),
+    .o_dfi_init_start    (o_dfi_init_start),
+    .i_dfi_init_complete (i_dfi_init_complete),
+    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
+    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
+    .o_dfi_phyupd_ack    (o_dfi_phyupd_ack),
+    .o_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
+    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
+    .i_ctrlupd_tmo       (sup_tmo_ctrlupd),
+    .o_mnt_valid         (seq_mnt_valid),
+    .o_mnt_cmd           (seq_mnt_cmd),
+    .o_mnt_urgent        (seq_mnt_urgent),
+    .i_mnt_ack           (mnt_ack[MNT_DFI_SEQ]),
+    .i_row_srx           (row_cmd.valid && (row_cmd.cmd == CMD_SRX)),
+    .i_col_valid         (col_cmd.valid),
+    .o_reset_n           (seq_reset_n),
+    .o_cke               (seq_cke),
+    .o_halt              (halt_seq),
+    .o_init_done         (seq_init_done),
+    .o_irq_init_done     (seq_irq_init_done)
+  );
+
+  // Fault sources. Sources of units not yet built are held at 0 until their unit lands: the
+  // decoder's report (dec_report, ecc_poison = cls ERR_POISON), the command integrity monitor
+  // (cim_fault_<field>), the refresh unit (refresh_fault_tmo_lp, refresh_fault_tmo_quiesce) and
+  // the error log (errlog_fault_dev_mark).
+  always_comb begin
+    fault_src               = '0;
+    fault_src.ecc_ce        = ecc_ce;
+    fault_src.ecc_ue        = ecc_ue;
+    fault_src.ecc_addr      = ecc_addr;
+    // The slow-path decoder's report (dec_report, cls ERR_POISON) replaces the read return
+    // path's error report here when it lands.
+    fault_src.ecc_poison    = err_valid && (err_class == ERR_POISON);
+    fault_src.wbuf_ce       = wbuf_ce;
+    fault_src.wbuf_ue       = wbuf_ue;
+    fault_src.enc_par       = enc_par_err;
+    fault_src.port_par      = |port_par_err;
+    fault_src.rd_valid      = rd_valid_err;
+    fault_src.dev_mark      = 1'b0;  // error log: errlog_fault_dev_mark
+    fault_src.scrub_ue      = 1'b0;  // scrub unit (ard_scrub): patrol-scrub UE
+    fault_src.ca_alert      = 1'b0;  // command integrity monitor: cim_fault_ca_alert
+    fault_src.crc_alert     = 1'b0;  // command integrity monitor: cim_fault_crc_alert
+    fault_src.cim_viol      = 1'b0;  // command integrity monitor: cim_fault_cim_viol
+    fault_src.replay_gap    = 1'b0;  // command integrity monitor: cim_fault_replay_gap
+    fault_src.alert_limit   = 1'b0;  // command integrity monitor: cim_fault_alert_limit
+    fault_src.alert_tmo     = 1'b0;  // command integrity monitor: cim_fault_alert_tmo
+    fault_src.tim_copy_par  = 1'b0;  // command integrity monitor: cim_fault_tim_copy_par
+    fault_src.tmo_init      = sup_tmo_init;
+    fault_src.tmo_ctrlupd   = sup_tmo_ctrlupd;
+    fault_src.tmo_phyupd    = sup_tmo_phyupd;
+    fault_src.tmo_lp        = 1'b0;  // refresh unit: refresh_fault_tmo_lp
+    fault_src.tmo_quiesce   = 1'b0;  // refresh unit: refresh_fault_tmo_quiesce
+    fault_src.wdog_port     = sup_wdog_port;
+    fault_src.wdog_refresh  = sup_wdog_refresh;
+    fault_src.wdog_progress = sup_wdog_progress;
+  end
+
+  ard_safety #(
+    .CFG(CFG)
+  ) u_safety (
+    .i_clk               (i_clk),
+    .i_rst_n             (rst_n),
+    .i_tim               (cfg.tim),
+    .i_refr              (cfg.refr),
+    .i_dfi               (cfg.dfi),
+    .i_reg_wr_valid      (reg_wr_valid),
+    .i_reg_wr_addr       (reg_wr_addr),
+    .i_reg_wr_data       (reg_wr_data),
+    .i_reg_wr_strb       (reg_wr_strb),
+    .i_ureg_addr         (ureg_addr),
+    .o_reg_rdata         (sup_reg_rdata),
+    .i_fault_src         (fault_src),
+    .i_dfi_init_start    (o_dfi_init_start),
+    .i_dfi_init_complete (i_dfi_init_complete),
+    .i_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
+    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
+    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
+    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
+    .i_dfi_phyupd_ack    (o_dfi_phyupd_ack),
+    .i_row_cmd           (row_cmd),
+    .i_col_valid         (col_cmd.valid),
+    .i_queued            ((|rq_pending) || (|wq_pending) || (|port_busy)),
+    .i_seq_hold          (halt_seq),
+    .i_init_done         (seq_init_done),
+    .o_port_tick         (wdog_tick),
+    .i_port_fire         (wdog_fire),
+    .i_port_fire_wr      (wdog_fire_wr),
+    .i_port_fire_id      (wdog_fire_id),
+    .o_tmo_init          (sup_tmo_init),
+    .o_tmo_ctrlupd       (sup_tmo_ctrlupd),
+    .o_tmo_phyupd        (sup_tmo_phyupd),
+    .o_wdog_port         (sup_wdog_port),
+    .o_wdog_refresh      (sup_wdog_refresh),
+    .o_wdog_progress     (sup_wdog_progress),
+    .o_fault_ce          (o_fault_ce),
+    .o_fault_ue          (o_fault_ue),
+    .o_fault_fatal       (o_fault_fatal),
+    .o_irq_fault         (sup_irq_fault),
+    .o_halt              (halt_fault)
+  );
+
+  assign safety_reg_rdata = seq_reg_rdata | sup_reg_rdata;
+
+  // ---------------------------------------------------------------------------------------------
   // Events to the register file
   // ---------------------------------------------------------------------------------------------
   always_comb begin
@@ -858,20 +1017,18 @@ module ard_ddrc
                            : refresh_reg_reset(ureg_addr);
   assign scrub_reg_rdata = (scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                          : scrub_reg_reset(ureg_addr);
-  assign safety_reg_rdata = (safety_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
-                          : safety_reg_reset(ureg_addr);
-  assign unit_irq = '0;
-  assign o_dfi_init_start       = 1'b0;
-  assign o_dfi_ctrlupd_req      = 1'b0;
-  assign o_dfi_phyupd_ack       = 1'b0;
+  // Unit interrupt pulses: the fault collector and the DFI sequencer; the others are not yet
+  // built.
+  always_comb begin
+    unit_irq                                  = '0;
+    unit_irq[IRQ_FAULT - NUM_EVENT_IRQ]       = sup_irq_fault;
+    unit_irq[IRQ_INIT_DONE - NUM_EVENT_IRQ]   = seq_irq_init_done;
+  end
   assign o_dfi_lp_ctrl_req      = 1'b0;
   assign o_dfi_lp_data_req      = 1'b0;
   assign o_dfi_lp_wakeup        = '0;
   assign o_dfi_dram_clk_disable = 1'b0;
   assign o_quiesce_ack          = 1'b0;
-  assign o_fault_ce             = 1'b0;
-  assign o_fault_ue             = 1'b0;
-  assign o_fault_fatal          = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks

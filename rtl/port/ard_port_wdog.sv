@@ -1,0 +1,179 @@
+// ard_port_wdog: per-transaction watchdog of one AXI port (reads and writes).
+// Function: a read is outstanding from the cycle its AR leaves the AR FIFO until its last R
+// beat enters the R FIFO; a write from its AW leaving the AW FIFO until its B enters the B
+// FIFO. Each outstanding transaction holds an entry {ID, age}; i_tick (every limit / 8 cycles,
+// from the supervisor) ages every entry by one, saturating. A completion frees the oldest
+// entry of its ID (AXI returns same-ID transactions in order; entries of one ID and equal age
+// are interchangeable). An entry reaching age 9 reports once: the watchdog fires between 8
+// and 9 tick periods, that is between 1 and 1.125 times the programmed limit, after the start.
+// Latency: starts and completions are registered, then applied in the next cycle; o_fire is
+// registered.
+// Handshakes: none (event pulses in, one pulse out; a read and a write firing in one cycle
+// report the read, both set the fault).
+module ard_port_wdog
+  import ard_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_SERVER_RDIMM
+) (
+  input  logic                i_clk,
+  input  logic                i_rst_n,
+  input  logic                i_tick,        // age step, 0 while the watchdog is off
+  // Read transactions
+  input  logic                i_rd_start,
+  input  logic [AXI_ID_W-1:0] i_rd_start_id,
+  input  logic                i_rd_end,
+  input  logic [AXI_ID_W-1:0] i_rd_end_id,
+  // Write transactions
+  input  logic                i_wr_start,
+  input  logic [AXI_ID_W-1:0] i_wr_start_id,
+  input  logic                i_wr_end,
+  input  logic [AXI_ID_W-1:0] i_wr_end_id,
+  // Report
+  output logic                o_fire,        // pulse: a transaction passed the limit
+  output logic                o_fire_wr,     // 1: the transaction is a write
+  output logic [AXI_ID_W-1:0] o_fire_id
+);
+
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("ard_port_wdog: unsupported configuration");
+  end
+
+  localparam int unsigned AGE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [AGE_W-1:0] AGE_FIRE = AGE_W'(9);
+  localparam int unsigned MAXD = (CFG.MAX_RD_TXN > CFG.MAX_WR_TXN) ? CFG.MAX_RD_TXN
+                                                                     : CFG.MAX_WR_TXN;
+
+  logic [1:0]                fire_dir;
+  logic [1:0][AXI_ID_W-1:0]  fire_dir_id;
+
+  for (genvar d = 0; d < 2; d++) begin : g_dir
+    localparam int unsigned DEPTH = (d == 0) ? CFG.MAX_RD_TXN : CFG.MAX_WR_TXN;
+    localparam int unsigned IW = clog2_min1(DEPTH);
+
+    logic                            start_r;
+    logic [AXI_ID_W-1:0]             start_id_r;
+    logic                            end_r;
+    logic [AXI_ID_W-1:0]             end_id_r;
+    logic [DEPTH-1:0]                valid_r;
+    logic [DEPTH-1:0]                valid_nxt;
+    logic [DEPTH-1:0][AXI_ID_W-1:0]  id_r;
+    logic [DEPTH-1:0][AGE_W-1:0]     age_r;
+    logic [DEPTH-1:0][AGE_W-1:0]     age_nxt;
+    logic                            free_found;
+    logic [IW-1:0]                   free_idx;
+    logic [DEPTH-1:0]                match;
+    logic [(1<<AGE_W)-1:0]           match_ages;
+    logic [AGE_W-1:0]                max_age;
+    logic                            end_found;
+    logic [IW-1:0]                   end_idx;
+    logic                            fire_nxt;
+    logic [IW-1:0]                   fire_idx;
+
+    // Free entry for a start: the lowest invalid one.
+    always_comb begin
+      free_found = 1'b0;
+      free_idx   = 0;
+      for (int e = DEPTH - 1; e >= 0; e--) begin
+        if (!valid_r[e]) begin
+          free_found = 1'b1;
+          free_idx   = IW'(e);
+        end
+      end
+    end
+
+    // Entry freed by a completion: the oldest of its ID (highest age, lowest index on a tie).
+    always_comb begin
+      match_ages = '0;
+      for (int e = 0; e < DEPTH; e++) begin
+        match[e] = valid_r[e] && (id_r[e] == end_id_r);
+        if (match[e]) begin
+          match_ages[age_r[e]] = 1'b1;
+        end
+      end
+      max_age = '0;
+      for (int a = 0; a < (1 << AGE_W); a++) begin
+        if (match_ages[a]) begin
+          max_age = AGE_W'(a);
+        end
+      end
+      end_found = 1'b0;
+      end_idx   = 0;
+      for (int e = DEPTH - 1; e >= 0; e--) begin
+        if (match[e] && (age_r[e] == max_age)) begin
+          end_found = end_r;
+          end_idx   = IW'(e);
+        end
+      end
+    end
+
+    // Ageing and the report: an entry that steps from 8 to 9 fires (lowest index reported).
+    always_comb begin
+      fire_nxt = 1'b0;
+      fire_idx = 0;
+      for (int e = DEPTH - 1; e >= 0; e--) begin
+        age_nxt[e] = age_r[e];
+        if (i_tick && valid_r[e] && (age_r[e] != AGE_MAX)) begin
+          age_nxt[e] = age_r[e] + 1'b1;
+        end
+        if (i_tick && valid_r[e] && (age_r[e] == AGE_FIRE - 1'b1)) begin
+          fire_nxt = 1'b1;
+          fire_idx = IW'(e);
+        end
+      end
+      valid_nxt = valid_r;
+      if (end_found) begin
+        valid_nxt[end_idx] = 1'b0;
+      end
+      if (start_r && free_found) begin
+        valid_nxt[free_idx] = 1'b1;
+        age_nxt[free_idx]   = '0;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        start_r <= 1'b0;
+        end_r   <= 1'b0;
+        valid_r <= '0;
+        fire_dir[d] <= 1'b0;
+      end else begin
+        start_r <= (d == 0) ? i_rd_start : i_wr_start;
+        end_r   <= (d == 0) ? i_rd_end : i_wr_end;
+        valid_r <= valid_nxt;
+        fire_dir[d] <= fire_nxt;
+      end
+    end
+
+    // Datapath: event IDs, entry IDs and ages (ages matter only while the entry is valid).
+    always_ff @(posedge i_clk) begin
+      start_id_r <= (d == 0) ? i_rd_start_id : i_wr_start_id;
+      end_id_r   <= (d == 0) ? i_rd_end_id : i_wr_end_id;
+      age_r      <= age_nxt;
+      if (start_r && free_found) begin
+        id_r[free_idx] <= start_id_r;
+      end
+      if (fire_nxt) begin
+        fire_dir_id[d] <= id_r[fire_idx];
+      end
+    end
+
+`ifndef SYNTHESIS
+    // The port never has more transactions outstanding than its tables hold.
+    a_no_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> free_found);
+    // A completion always finds its transaction.
+    a_end_found :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) end_r |-> (match != '0));
+`endif
+  end
+
+  assign o_fire    = |fire_dir;
+  assign o_fire_wr = !fire_dir[0];
+  assign o_fire_id = fire_dir[0] ? fire_dir_id[0] : fire_dir_id[1];
+
+  if (MAXD > 64) begin : g_depth_check
+    $error("ard_port_wdog: more than 64 transactions per direction");
+  end
+
+endmodule
