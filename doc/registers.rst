@@ -585,13 +585,12 @@ pin (0), of a device (1), folded address (2), CA parity (3), write CRC (4), writ
 (5), port parity (6), monitor rule (7), timing-copy parity (8). The refresh manager and the
 injection points are not yet built; the fields are stored and drive ``o_cfg``.
 
-Registers of units not yet built
-================================
+Fault collector, DFI sequencer and watchdogs
+=============================================
 
-These registers read as their reset value and ignore writes until their units are built.
-
-Fault collector and error log (not yet built)
-----------------------------------------------
+Owned by ``ard_safety`` (0x800-0x81C, 0xA10-0xA2C, 0xB00-0xB0C) and ``ard_dfi_seq``
+(0xA00-0xA0C, 0xA30, 0xA80-0xAFC); behaviour in ``doc/units/safety.rst``. Limits use bits
+[23:0] (bits [31:24] read 0).
 
 .. list-table::
    :header-rows: 1
@@ -606,12 +605,341 @@ Fault collector and error log (not yet built)
      - FAULT_STATUS
      - W1C
      - 0x00000000
-     - [0] CE, [1] UE, [2] fatal (W1C, sticky)
+     - [0] CE, [1] UE, [2] fatal: sticky, set by an enabled source of that severity or by FAULT_TEST
    * - 0x804
      - FAULT_ENABLE
      - RW
      - 0x00000007
-     - [0] CE, [1] UE, [2] fatal output enables
+     - [0] CE, [1] UE, [2] fatal output enables (o_fault_* = FAULT_STATUS and FAULT_ENABLE)
+   * - 0x808
+     - FAULT_SRC_STATUS
+     - W1C
+     - 0x00000000
+     - [25:0] one sticky bit per fault source (table below)
+   * - 0x80C
+     - FAULT_SRC_ENABLE
+     - RW
+     - 0x03FFFFFF
+     - [25:0] source enables; a disabled source sets nothing
+   * - 0x810
+     - FAULT_SEV0
+     - RW
+     - 0x94125454
+     - [2n+1:2n] severity of source n (0..15): 0 CE, 1 UE, 2 and 3 fatal
+   * - 0x814
+     - FAULT_SEV1
+     - RW
+     - 0x000AAAAA
+     - [2n-31:2n-32] severity of source n (16..25)
+   * - 0x818
+     - FAULT_TEST
+     - WO
+     - 0x00000000
+     - [0] CE, [1] UE, [2] fatal: sets the FAULT_STATUS bit (output self-test), raises IRQ_FAULT
+   * - 0x81C
+     - FAULT_CTRL
+     - RW
+     - 0x00000000
+     - [0] a fatal FAULT_STATUS holds queue issue (scheduler halt)
+
+Fault sources (bit *n* of FAULT_SRC_STATUS / FAULT_SRC_ENABLE, field *n* of ``fault_src_t``,
+reset severity): 0 ecc_ce (CE), 1 ecc_ue (UE), 2 ecc_addr (UE), 3 ecc_poison (UE), 4 wbuf_ce (CE), 5 wbuf_ue (UE), 6 enc_par (UE), 7 port_par (UE), 8 rd_valid (fatal), 9 dev_mark (CE), 10 scrub_ue (UE), 11 ca_alert (CE), 12 crc_alert (CE), 13 cim_viol (UE), 14 replay_gap (UE), 15 alert_limit (fatal), 16 alert_tmo (fatal), 17 tim_copy_par (fatal), 18 tmo_init (fatal), 19 tmo_ctrlupd (fatal), 20 tmo_phyupd (fatal), 21 tmo_lp (fatal), 22 tmo_quiesce (fatal), 23 wdog_port (fatal), 24 wdog_refresh (fatal), 25 wdog_progress (fatal). Sources 3 and 9-17, 21 and 22 come from units not yet built and
+never fire in this build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0xA00
+     - INIT_CTRL
+     - WO
+     - 0x00000000
+     - [0] start: run the list from step 0 (a running list restarts at its next step boundary; a WAIT ends at once); [1] issue MRS_CMD
+   * - 0xA04
+     - INIT_STATUS
+     - RO
+     - see text
+     - [0] done, [1] busy, [2] skipped (ended by init_skip), [3] PHY handshake done, [7:4] step, [8] MRS busy, [9] MRS acknowledged, [10] PHY update acknowledged, [11] controller update, [12] RESET_n level, [19:16] CKE per rank
+   * - 0xA08
+     - MRS_CMD
+     - RW
+     - 0x00000000
+     - [17:0] op code (A17..A0; MR7: RDIMM control word DA12..DA0 in [12:0]), [20:18] mode register 0..7, [25:24] rank
+   * - 0xA0C
+     - UPD_CTRL
+     - RW
+     - 0x00000010
+     - [3:0] per PHY update type: precharge every rank before dfi_phyupd_ack; [4] controller update after each self-refresh exit
+   * - 0xA10
+     - TMO_INIT
+     - RW
+     - 0x00100000
+     - [23:0] cycles from dfi_init_start to dfi_init_complete (0: no check)
+   * - 0xA14
+     - TMO_CTRLUPD
+     - RW
+     - 0x00001000
+     - [23:0] cycles from dfi_ctrlupd_req to dfi_ctrlupd_ack; the request is withdrawn at the timeout
+   * - 0xA18
+     - TMO_PHYUPD
+     - RW
+     - 0x00001000
+     - [23:0] cycles a PHY update of type 0 may hold the bus (acknowledge to request low)
+   * - 0xA1C
+     - TMO_LP
+     - RW
+     - 0x00000400
+     - [23:0] cycles for dfi_lp_ack (kept for the refresh and power manager)
+   * - 0xA20
+     - TMO_PHYUPD1
+     - RW
+     - 0x00001000
+     - [23:0] as TMO_PHYUPD, type 1
+   * - 0xA24
+     - TMO_PHYUPD2
+     - RW
+     - 0x00001000
+     - [23:0] as TMO_PHYUPD, type 2
+   * - 0xA28
+     - TMO_PHYUPD3
+     - RW
+     - 0x00001000
+     - [23:0] as TMO_PHYUPD, type 3
+   * - 0xA2C
+     - TMO_PHYUPD_RESP
+     - RW
+     - 0x00000200
+     - [23:0] cycles from dfi_phyupd_req to dfi_phyupd_ack
+   * - 0xA30
+     - CTRLUPD_INTERVAL
+     - RW
+     - 0x00000000
+     - [31:0] cycles between controller updates (0: none periodic)
+   * - 0xB00
+     - WDOG_PORT
+     - RW
+     - 0x00100000
+     - [23:0] cycles an AXI transaction may be outstanding (0: off); reported between 1 and 1.125 times the limit
+   * - 0xB04
+     - WDOG_REFRESH
+     - RW
+     - 0x00008000
+     - [23:0] cycles beyond 9 x tREFI without a REF to a rank (0: off)
+   * - 0xB08
+     - WDOG_PROGRESS
+     - RW
+     - 0x00100000
+     - [23:0] cycles without a command while requests are queued or a port is busy (0: off)
+   * - 0xB0C
+     - WDOG_PORT_INFO
+     - RO
+     - 0x00000000
+     - first port watchdog report since FAULT_SRC_STATUS bit 23 was cleared: [15:0] AXI ID, [17:16] port, [18] write, [31] valid
+
+INIT_STATUS reads 0x0000001A while the default list waits in step 1 after reset (busy, PHY
+handshake done, step 1, RESET_n and CKE low).
+
+Initialization list: 16 steps, step *n* at ``0xA80 + 8n`` (INIT_STEP_OP\ *n*: [3:0] operation,
+[6:4] mode register (MRS), [11:8] rank mask (MRS, RCW, ZQCL, CKE; 0 = every populated rank),
+[12] WAIT counts nCK, reads bits [12:0]) and ``0xA84 + 8n`` (INIT_STEP_ARG\ *n*: [17:0] MRS op
+code, [12:0] RCW word, [23:0] wait, [0] of DFI_HS: wait for dfi_init_complete low first; reads
+bits [23:0]). Operations: 0 END, 1 RESET_LOW (RESET_n and CKE low), 2 RESET_HIGH, 3 CKE_LOW,
+4 CKE_HIGH, 5 MRS (tMRD and tMOD by the timing engine), 6 ZQCL, 7 WAIT, 8 RCW (RDIMM control
+word: MRS to MR7), 9 DFI_HS. Default list (DDR4 power-up, DDR4-3200 mode registers of the test
+plan):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0xA80
+     - INIT_STEP_OP0
+     - RW
+     - 0x00000001
+     - RESET_LOW
+   * - 0xA84
+     - INIT_STEP_ARG0
+     - RW
+     - 0x00000000
+     - RESET_n and CKE low
+   * - 0xA88
+     - INIT_STEP_OP1
+     - RW
+     - 0x00000007
+     - WAIT
+   * - 0xA8C
+     - INIT_STEP_ARG1
+     - RW
+     - 0x00013880
+     - 80,000 cycles (200 us)
+   * - 0xA90
+     - INIT_STEP_OP2
+     - RW
+     - 0x00000002
+     - RESET_HIGH
+   * - 0xA94
+     - INIT_STEP_ARG2
+     - RW
+     - 0x00000000
+     - RESET_n high
+   * - 0xA98
+     - INIT_STEP_OP3
+     - RW
+     - 0x00000007
+     - WAIT
+   * - 0xA9C
+     - INIT_STEP_ARG3
+     - RW
+     - 0x00030D40
+     - 200,000 cycles (500 us)
+   * - 0xAA0
+     - INIT_STEP_OP4
+     - RW
+     - 0x00000004
+     - CKE_HIGH
+   * - 0xAA4
+     - INIT_STEP_ARG4
+     - RW
+     - 0x00000000
+     - CKE high, every populated rank
+   * - 0xAA8
+     - INIT_STEP_OP5
+     - RW
+     - 0x00001007
+     - WAIT nCK
+   * - 0xAAC
+     - INIT_STEP_ARG5
+     - RW
+     - 0x00000240
+     - 576 nCK (tXPR = tRFC + 10 ns)
+   * - 0xAB0
+     - INIT_STEP_OP6
+     - RW
+     - 0x00000035
+     - MRS MR3
+   * - 0xAB4
+     - INIT_STEP_ARG6
+     - RW
+     - 0x00000000
+     - MPR off
+   * - 0xAB8
+     - INIT_STEP_OP7
+     - RW
+     - 0x00000065
+     - MRS MR6
+   * - 0xABC
+     - INIT_STEP_ARG7
+     - RW
+     - 0x00001000
+     - tCCD_L = 8
+   * - 0xAC0
+     - INIT_STEP_OP8
+     - RW
+     - 0x00000055
+     - MRS MR5
+   * - 0xAC4
+     - INIT_STEP_ARG8
+     - RW
+     - 0x00000000
+     - CA parity off
+   * - 0xAC8
+     - INIT_STEP_OP9
+     - RW
+     - 0x00000045
+     - MRS MR4
+   * - 0xACC
+     - INIT_STEP_ARG9
+     - RW
+     - 0x00000000
+     - -
+   * - 0xAD0
+     - INIT_STEP_OP10
+     - RW
+     - 0x00000025
+     - MRS MR2
+   * - 0xAD4
+     - INIT_STEP_ARG10
+     - RW
+     - 0x00000028
+     - CWL 16
+   * - 0xAD8
+     - INIT_STEP_OP11
+     - RW
+     - 0x00000015
+     - MRS MR1
+   * - 0xADC
+     - INIT_STEP_ARG11
+     - RW
+     - 0x00000001
+     - DLL on
+   * - 0xAE0
+     - INIT_STEP_OP12
+     - RW
+     - 0x00000005
+     - MRS MR0
+   * - 0xAE4
+     - INIT_STEP_ARG12
+     - RW
+     - 0x00000D50
+     - CL 22, WR 24, DLL reset, BL8
+   * - 0xAE8
+     - INIT_STEP_OP13
+     - RW
+     - 0x00000006
+     - ZQCL
+   * - 0xAEC
+     - INIT_STEP_ARG13
+     - RW
+     - 0x00000000
+     - tZQinit (TIM_ZQCL) by the timing engine
+   * - 0xAF0
+     - INIT_STEP_OP14
+     - RW
+     - 0x00001007
+     - WAIT nCK
+   * - 0xAF4
+     - INIT_STEP_ARG14
+     - RW
+     - 0x00000400
+     - 1,024 nCK (tZQinit, tDLLK)
+   * - 0xAF8
+     - INIT_STEP_OP15
+     - RW
+     - 0x00000009
+     - DFI_HS
+   * - 0xAFC
+     - INIT_STEP_ARG15
+     - RW
+     - 0x00000000
+     - training handoff: dfi_init_start until dfi_init_complete
+
+Registers of units not yet built
+================================
+
+These registers read as their reset value and ignore writes until their units are built.
+
+Error log (not yet built)
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
    * - 0x820
      - ELOG_FIRST_ADDR
      - RO
@@ -781,205 +1109,6 @@ Scrub (not yet built)
      - RO
      - 0x00000000
      - [31:0] completed patrol passes
-
-DFI sequencer and handshake timeouts (not yet built)
-----------------------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0xA00
-     - INIT_CTRL
-     - RW
-     - 0x00000000
-     - [0] start the initialization list
-   * - 0xA04
-     - INIT_STATUS
-     - RO
-     - 0x00000000
-     - [0] done, [1] error, [7:4] step
-   * - 0xA10
-     - TMO_INIT
-     - RW
-     - 0x00100000
-     - [31:0] cycles from dfi_init_start to dfi_init_complete
-   * - 0xA14
-     - TMO_CTRLUPD
-     - RW
-     - 0x00001000
-     - [31:0] cycles for dfi_ctrlupd_ack
-   * - 0xA18
-     - TMO_PHYUPD
-     - RW
-     - 0x00001000
-     - [31:0] cycles from dfi_phyupd_req to its end
-   * - 0xA1C
-     - TMO_LP
-     - RW
-     - 0x00000400
-     - [31:0] cycles for dfi_lp_ack
-
-Initialization list: 16 steps, step *n* at ``0xA80 + 8n`` (INIT_STEP_OP\ *n*: [3:0] operation,
-[7:4] mode register for MRS) and ``0xA84 + 8n`` (INIT_STEP_ARG\ *n*: [17:0] MRS op code, or
-[23:0] wait in controller cycles), all RW. Operations: 0 END, 1 RESET_n low, 2 RESET_n high,
-3 CKE low, 4 CKE high, 5 MRS (tMRD and tMOD observed), 6 ZQCL (tZQinit = TIM_ZQCL observed),
-7 WAIT. Default list (DDR4 power-up, DDR4-3200 mode registers of the test plan):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0xA80
-     - INIT_STEP_OP0
-     - RW
-     - 0x00000001
-     - RESET_n low
-   * - 0xA84
-     - INIT_STEP_ARG0
-     - RW
-     - 0x00000000
-     - -
-   * - 0xA88
-     - INIT_STEP_OP1
-     - RW
-     - 0x00000007
-     - WAIT
-   * - 0xA8C
-     - INIT_STEP_ARG1
-     - RW
-     - 0x00013880
-     - 80,000 cycles (200 us)
-   * - 0xA90
-     - INIT_STEP_OP2
-     - RW
-     - 0x00000002
-     - RESET_n high
-   * - 0xA98
-     - INIT_STEP_OP3
-     - RW
-     - 0x00000007
-     - WAIT
-   * - 0xA9C
-     - INIT_STEP_ARG3
-     - RW
-     - 0x00030D40
-     - 200,000 cycles (500 us)
-   * - 0xAA0
-     - INIT_STEP_OP4
-     - RW
-     - 0x00000004
-     - CKE high
-   * - 0xAA8
-     - INIT_STEP_OP5
-     - RW
-     - 0x00000007
-     - WAIT
-   * - 0xAAC
-     - INIT_STEP_ARG5
-     - RW
-     - 0x00000090
-     - 144 cycles (tXPR = tRFC + 10 ns)
-   * - 0xAB0
-     - INIT_STEP_OP6
-     - RW
-     - 0x00000035
-     - MRS MR3
-   * - 0xAB8
-     - INIT_STEP_OP7
-     - RW
-     - 0x00000065
-     - MRS MR6
-   * - 0xABC
-     - INIT_STEP_ARG7
-     - RW
-     - 0x00000800
-     - tCCD_L = 8
-   * - 0xAC0
-     - INIT_STEP_OP8
-     - RW
-     - 0x00000055
-     - MRS MR5
-   * - 0xAC8
-     - INIT_STEP_OP9
-     - RW
-     - 0x00000045
-     - MRS MR4
-   * - 0xAD0
-     - INIT_STEP_OP10
-     - RW
-     - 0x00000025
-     - MRS MR2
-   * - 0xAD4
-     - INIT_STEP_ARG10
-     - RW
-     - 0x00000028
-     - CWL 16
-   * - 0xAD8
-     - INIT_STEP_OP11
-     - RW
-     - 0x00000015
-     - MRS MR1
-   * - 0xADC
-     - INIT_STEP_ARG11
-     - RW
-     - 0x00000001
-     - DLL enabled
-   * - 0xAE0
-     - INIT_STEP_OP12
-     - RW
-     - 0x00000005
-     - MRS MR0
-   * - 0xAE4
-     - INIT_STEP_ARG12
-     - RW
-     - 0x00000D50
-     - CL 22, WR 24, DLL reset, BL8
-   * - 0xAE8
-     - INIT_STEP_OP13
-     - RW
-     - 0x00000006
-     - ZQCL
-
-Steps not listed (OP14, OP15 and every ARG not listed) reset to 0 (END, or argument 0).
-
-Watchdogs (not yet built)
--------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0xB00
-     - WDOG_PORT
-     - RW
-     - 0x00100000
-     - [31:0] cycles a port transaction may be outstanding
-   * - 0xB04
-     - WDOG_REFRESH
-     - RW
-     - 0x00008000
-     - [31:0] cycles beyond the postponement limit without a REF
-   * - 0xB08
-     - WDOG_PROGRESS
-     - RW
-     - 0x00100000
-     - [31:0] cycles without any command while requests wait
 
 What was run
 ============

@@ -175,3 +175,169 @@ uint32_t ard_irq_service(ard_dev_t *dev)
     }
     return pending;
 }
+
+/* JEDEC DDR4 mode-register encodings (MR0 CL and WR, MR2 CWL, MR5 PL, MR6 tCCD_L). */
+static uint32_t ard_mr0(uint32_t cl, uint32_t wr)
+{
+    static const uint8_t cl_code[33] = {
+        0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 13, 8, 14, 9, 15, 10, 12, 11,
+        16, 17, 18, 19, 20, 21, 22, 23};
+    uint32_t c;
+    uint32_t w;
+    uint32_t v;
+    c = (cl < 33u) ? cl_code[cl] : 23u;
+    switch (wr) {
+    case 10u: w = 0u; break;
+    case 12u: w = 1u; break;
+    case 14u: w = 2u; break;
+    case 16u: w = 3u; break;
+    case 18u: w = 4u; break;
+    case 20u: w = 5u; break;
+    case 24u: w = 6u; break;
+    case 22u: w = 7u; break;
+    case 26u: w = 8u; break;
+    default:  w = 9u; break;
+    }
+    v = ((c & 1u) << 2) | (((c >> 1) & 7u) << 4) | (((c >> 4) & 1u) << 12);
+    v |= (1u << 8);                                   /* DLL reset */
+    v |= ((w & 7u) << 9) | (((w >> 3) & 1u) << 13);
+    return v;
+}
+
+static uint32_t ard_mr2(uint32_t cwl, int wr_crc)
+{
+    uint32_t c;
+    c = (cwl <= 12u) ? (cwl - 9u) : (4u + (cwl - 14u) / 2u);
+    return ((c & 7u) << 3) | ((wr_crc != 0) ? (1u << 12) : 0u);
+}
+
+static void ard_step(const ard_dev_t *dev, uint32_t n, uint32_t op, uint32_t arg)
+{
+    ard_write(dev, ARD_REG_INIT_STEP_OP(n), op);
+    ard_write(dev, ARD_REG_INIT_STEP_ARG(n), arg);
+}
+
+#define ARD_MRS_OP(mr) (ARD_INIT_OP_MRS | ((uint32_t)(mr) << ARD_INIT_OP_MR_SHIFT))
+
+int ard_dram_init(const ard_dev_t *dev, const ard_timing_t *t, int ca_parity, int wr_crc,
+                  int gear_down, uint32_t reset_low, uint32_t cke_wait, uint32_t max_polls)
+{
+    uint32_t i;
+    uint32_t pl_code;
+    uint32_t dfi_ctrl;
+
+    if ((dev == NULL) || (t == NULL)) {
+        return ARD_ERR_PARAM;
+    }
+    pl_code = 0u;
+    if (ca_parity != 0) {
+        pl_code = (t->pl == 8u) ? 4u : (uint32_t)(t->pl - 3u);
+    }
+    ard_step(dev, 0u, ARD_INIT_OP_RESET_LOW, 0u);
+    ard_step(dev, 1u, ARD_INIT_OP_WAIT, (reset_low != 0u) ? reset_low : 80000u);
+    ard_step(dev, 2u, ARD_INIT_OP_RESET_HIGH, 0u);
+    ard_step(dev, 3u, ARD_INIT_OP_WAIT, (cke_wait != 0u) ? cke_wait : 200000u);
+    ard_step(dev, 4u, ARD_INIT_OP_CKE_HIGH, 0u);
+    ard_step(dev, 5u, ARD_INIT_OP_WAIT | ARD_INIT_OP_NCK, (uint32_t)t->rfc + 16u); /* tXPR */
+    ard_step(dev, 6u, ARD_MRS_OP(3), (gear_down != 0) ? (1u << 3) : 0u);
+    ard_step(dev, 7u, ARD_MRS_OP(6), ((uint32_t)(t->ccd_l - 4u) & 7u) << 10);
+    ard_step(dev, 8u, ARD_MRS_OP(5), pl_code);
+    ard_step(dev, 9u, ARD_MRS_OP(4), 0u);
+    ard_step(dev, 10u, ARD_MRS_OP(2), ard_mr2(t->cwl, wr_crc));
+    ard_step(dev, 11u, ARD_MRS_OP(1), 1u);            /* DLL on */
+    ard_step(dev, 12u, ARD_MRS_OP(0), ard_mr0(t->cl, t->wr));
+    ard_step(dev, 13u, ARD_INIT_OP_ZQCL, 0u);
+    ard_step(dev, 14u, ARD_INIT_OP_WAIT | ARD_INIT_OP_NCK, 1024u); /* tZQinit, tDLLK */
+    ard_step(dev, 15u, ARD_INIT_OP_DFI_HS, 0u);       /* training handoff */
+    dfi_ctrl = ard_read(dev, ARD_REG_DFI_CTRL);
+    ard_write(dev, ARD_REG_DFI_CTRL, dfi_ctrl & ~ARD_DFI_CTRL_INIT_SKIP);
+    ard_write(dev, ARD_REG_INIT_CTRL, ARD_INIT_CTRL_START);
+    for (i = 0; i < max_polls; i++) {
+        if ((ard_read(dev, ARD_REG_INIT_STATUS) & ARD_INIT_STATUS_DONE) != 0u) {
+            return ARD_OK;
+        }
+    }
+    return ARD_ERR_CHECK;
+}
+
+int ard_mrs_write(const ard_dev_t *dev, uint32_t rank, uint32_t mr, uint32_t op,
+                  uint32_t max_polls)
+{
+    uint32_t i;
+    uint32_t st;
+    if ((dev == NULL) || (rank >= dev->ranks) || (mr > ARD_MR_RCW)) {
+        return ARD_ERR_PARAM;
+    }
+    ard_write(dev, ARD_REG_MRS_CMD, ARD_FIELD_VAL(ARD_MRS_CMD_OP, op) |
+                                    ARD_FIELD_VAL(ARD_MRS_CMD_MR, mr) |
+                                    ARD_FIELD_VAL(ARD_MRS_CMD_RANK, rank));
+    ard_write(dev, ARD_REG_INIT_CTRL, ARD_INIT_CTRL_MRS);
+    for (i = 0; i < max_polls; i++) {
+        st = ard_read(dev, ARD_REG_INIT_STATUS);
+        if ((st & ARD_INIT_STATUS_MRS_ACK) != 0u) {
+            return ARD_OK;
+        }
+    }
+    return ARD_ERR_CHECK;
+}
+
+static void ard_elog_rec(const ard_dev_t *dev, uint32_t base, ard_elog_rec_t *r)
+{
+    r->addr = ard_read(dev, base);
+    r->syn0 = ard_read(dev, base + 4u);
+    r->syn1 = ard_read(dev, base + 8u);
+    r->info = ard_read(dev, base + 12u);
+}
+
+uint32_t ard_elog_read(const ard_dev_t *dev, ard_elog_rec_t *first, ard_elog_rec_t *last,
+                       uint32_t *overflow, int clear)
+{
+    uint32_t n;
+    if ((dev == NULL) || (first == NULL) || (last == NULL) || (overflow == NULL)) {
+        return 0u;
+    }
+    ard_elog_rec(dev, ARD_REG_ELOG_FIRST_ADDR, first);
+    ard_elog_rec(dev, ARD_REG_ELOG_LAST_ADDR, last);
+    *overflow = ard_read(dev, ARD_REG_ELOG_OVERFLOW);
+    n = 0u;
+    if ((first->info & ARD_ELOG_INFO_VALID) != 0u) {
+        n++;
+    }
+    if ((last->info & ARD_ELOG_INFO_VALID) != 0u) {
+        n++;
+    }
+    if (clear != 0) {
+        ard_write(dev, ARD_REG_ELOG_CTRL, ARD_ELOG_CTRL_CLEAR);
+    }
+    return n;
+}
+
+uint32_t ard_dev_mark(const ard_dev_t *dev, uint32_t dev_idx, int mark)
+{
+    uint32_t m;
+    if ((dev == NULL) || (dev_idx >= 18u)) {
+        return 0u;
+    }
+    m = ard_read(dev, ARD_REG_DEV_MARK);
+    if (mark != 0) {
+        m |= (1u << dev_idx);
+    } else {
+        m &= ~(1u << dev_idx);
+    }
+    ard_write(dev, ARD_REG_DEV_MARK, m);
+    return ard_read(dev, ARD_REG_DEV_MARK);
+}
+
+uint32_t ard_fault_service(const ard_dev_t *dev, uint32_t *summary, uint32_t *wdog_info)
+{
+    uint32_t src;
+    if ((dev == NULL) || (summary == NULL) || (wdog_info == NULL)) {
+        return 0u;
+    }
+    src = ard_read(dev, ARD_REG_FAULT_SRC_STATUS);
+    *summary = ard_read(dev, ARD_REG_FAULT_STATUS);
+    *wdog_info = ard_read(dev, ARD_REG_WDOG_PORT_INFO);
+    ard_write(dev, ARD_REG_FAULT_SRC_STATUS, src);
+    ard_write(dev, ARD_REG_FAULT_STATUS, *summary);
+    return src;
+}

@@ -81,4 +81,38 @@ uint32_t ard_perf_util_permille(const ard_perf_t *perf);
  * clears them and returns the mask that was served (0: the interrupt was not from this block). */
 uint32_t ard_irq_service(ard_dev_t *dev);
 
+/* One error-log record (ELOG_FIRST_* or ELOG_LAST_*). */
+typedef struct {
+    uint32_t addr;          /* line address */
+    uint32_t syn0;          /* syndromes S1..S4 */
+    uint32_t syn1;          /* syndromes S5..S8 */
+    uint32_t info;          /* class, device, pin, valid (ARD_ELOG_INFO_*) */
+} ard_elog_rec_t;
+
+/* DRAM initialization by the controller's list: writes the DDR4 power-up list with the mode
+ * registers of timing t (CL, CWL, WR, tCCD_L, PL with CA parity, write CRC, gear-down) and the
+ * given waits in controller cycles (reset_low, cke_wait; 0: the DDR4 minimums at 400 MHz),
+ * clears DFI_CTRL.init_skip, starts it and polls INIT_STATUS.done up to max_polls reads.
+ * Returns ARD_OK, or ARD_ERR_CHECK if the list did not finish. */
+int ard_dram_init(const ard_dev_t *dev, const ard_timing_t *t, int ca_parity, int wr_crc,
+                  int gear_down, uint32_t reset_low, uint32_t cke_wait, uint32_t max_polls);
+
+/* Run-time mode-register write (mr 0..6, or ARD_MR_RCW for an RDIMM control word) to one rank;
+ * polls for the acknowledge. Returns ARD_OK or ARD_ERR_CHECK. */
+int ard_mrs_write(const ard_dev_t *dev, uint32_t rank, uint32_t mr, uint32_t op,
+                  uint32_t max_polls);
+
+/* Error log: reads the first and the latest record and the overflow count, then clears the
+ * log if clear is set. Returns the number of valid records (0..2). */
+uint32_t ard_elog_read(const ard_dev_t *dev, ard_elog_rec_t *first, ard_elog_rec_t *last,
+                       uint32_t *overflow, int clear);
+
+/* Device marking: marks (mark = 1) or unmarks device dev_idx in DEV_MARK; returns the marks
+ * read back. */
+uint32_t ard_dev_mark(const ard_dev_t *dev, uint32_t dev_idx, int mark);
+
+/* Fault service: returns FAULT_SRC_STATUS (the sources that fired) and FAULT_STATUS in
+ * *summary, the first port watchdog report in *wdog_info, and clears what was read. */
+uint32_t ard_fault_service(const ard_dev_t *dev, uint32_t *summary, uint32_t *wdog_info);
+
 #endif /* ARD_DRIVER_H */

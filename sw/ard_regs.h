@@ -240,6 +240,44 @@
 #define ARD_FAULT_CE                    (1u << 0)
 #define ARD_FAULT_UE                    (1u << 1)
 #define ARD_FAULT_FATAL                 (1u << 2)
+#define ARD_REG_FAULT_SRC_STATUS        0x808u /* W1C, bit n = fault source n */
+#define ARD_REG_FAULT_SRC_ENABLE        0x80Cu
+#define ARD_REG_FAULT_SEV(k)            (0x810u + 4u * (uint32_t)(k)) /* k = 0..1 */
+#define ARD_FAULT_SEV_SHIFT(n)          (2u * ((uint32_t)(n) & 15u))
+#define ARD_FAULT_SEV_CE                0u
+#define ARD_FAULT_SEV_UE                1u
+#define ARD_FAULT_SEV_FATAL             2u
+#define ARD_REG_FAULT_TEST              0x818u /* WO: 1 sets the FAULT_STATUS bit */
+#define ARD_REG_FAULT_CTRL              0x81Cu
+#define ARD_FAULT_CTRL_HALT             (1u << 0)
+#define ARD_NUM_FAULT_SRC               26u
+/* Fault sources (bit numbers of FAULT_SRC_*) */
+#define ARD_FSRC_ECC_CE                 0u
+#define ARD_FSRC_ECC_UE                 1u
+#define ARD_FSRC_ECC_ADDR               2u
+#define ARD_FSRC_ECC_POISON             3u
+#define ARD_FSRC_WBUF_CE                4u
+#define ARD_FSRC_WBUF_UE                5u
+#define ARD_FSRC_ENC_PAR                6u
+#define ARD_FSRC_PORT_PAR               7u
+#define ARD_FSRC_RD_VALID               8u
+#define ARD_FSRC_DEV_MARK               9u
+#define ARD_FSRC_SCRUB_UE               10u
+#define ARD_FSRC_CA_ALERT               11u
+#define ARD_FSRC_CRC_ALERT              12u
+#define ARD_FSRC_CIM_VIOL               13u
+#define ARD_FSRC_REPLAY_GAP             14u
+#define ARD_FSRC_ALERT_LIMIT            15u
+#define ARD_FSRC_ALERT_TMO              16u
+#define ARD_FSRC_TIM_COPY_PAR           17u
+#define ARD_FSRC_TMO_INIT               18u
+#define ARD_FSRC_TMO_CTRLUPD            19u
+#define ARD_FSRC_TMO_PHYUPD             20u
+#define ARD_FSRC_TMO_LP                 21u
+#define ARD_FSRC_TMO_QUIESCE            22u
+#define ARD_FSRC_WDOG_PORT              23u
+#define ARD_FSRC_WDOG_REFRESH           24u
+#define ARD_FSRC_WDOG_PROGRESS          25u
 
 /* Error log: first entry and latest entry */
 #define ARD_REG_ELOG_FIRST_ADDR         0x820u
@@ -293,34 +331,76 @@
 #define ARD_REG_SCRUB_INTERVAL          0x944u
 #define ARD_REG_SCRUB_STATUS            0x948u
 
-/* DFI sequencer: initialization list and handshake timeouts */
-#define ARD_REG_INIT_CTRL               0xA00u
+/* DFI sequencer: initialization list, run-time MRS, updates (ard_dfi_seq) */
+#define ARD_REG_INIT_CTRL               0xA00u /* WO */
 #define ARD_INIT_CTRL_START             (1u << 0)
-#define ARD_REG_INIT_STATUS             0xA04u
+#define ARD_INIT_CTRL_MRS               (1u << 1)
+#define ARD_REG_INIT_STATUS             0xA04u /* RO */
 #define ARD_INIT_STATUS_DONE            (1u << 0)
-#define ARD_INIT_STATUS_ERROR           (1u << 1)
-#define ARD_REG_TMO_INIT                0xA10u
-#define ARD_REG_TMO_CTRLUPD             0xA14u
-#define ARD_REG_TMO_PHYUPD              0xA18u
-#define ARD_REG_TMO_LP                  0xA1Cu
+#define ARD_INIT_STATUS_BUSY            (1u << 1)
+#define ARD_INIT_STATUS_SKIPPED         (1u << 2)
+#define ARD_INIT_STATUS_PHY_DONE        (1u << 3)
+#define ARD_INIT_STATUS_STEP_MASK       0x000000F0u
+#define ARD_INIT_STATUS_STEP_SHIFT      4u
+#define ARD_INIT_STATUS_MRS_BUSY        (1u << 8)
+#define ARD_INIT_STATUS_MRS_ACK         (1u << 9)
+#define ARD_INIT_STATUS_PHYUPD          (1u << 10)
+#define ARD_INIT_STATUS_CTRLUPD         (1u << 11)
+#define ARD_INIT_STATUS_RESET_N         (1u << 12)
+#define ARD_INIT_STATUS_CKE_MASK        0x000F0000u
+#define ARD_INIT_STATUS_CKE_SHIFT       16u
+#define ARD_REG_MRS_CMD                 0xA08u
+#define ARD_MRS_CMD_OP_MASK             0x0003FFFFu
+#define ARD_MRS_CMD_OP_SHIFT            0u
+#define ARD_MRS_CMD_MR_MASK             0x001C0000u
+#define ARD_MRS_CMD_MR_SHIFT            18u
+#define ARD_MRS_CMD_RANK_MASK           0x03000000u
+#define ARD_MRS_CMD_RANK_SHIFT          24u
+#define ARD_MR_RCW                      7u     /* MR7: RDIMM register control word */
+#define ARD_REG_UPD_CTRL                0xA0Cu
+#define ARD_UPD_CTRL_PREA_MASK          0x0000000Fu /* per PHY update type */
+#define ARD_UPD_CTRL_PREA_SHIFT         0u
+#define ARD_UPD_CTRL_SRX                (1u << 4)
+#define ARD_REG_CTRLUPD_INTERVAL        0xA30u
 #define ARD_INIT_STEPS                  16u
 #define ARD_REG_INIT_STEP_OP(n)         (0xA80u + 8u * (uint32_t)(n))
 #define ARD_REG_INIT_STEP_ARG(n)        (0xA84u + 8u * (uint32_t)(n))
 #define ARD_INIT_OP_MASK                0x0000000Fu
-#define ARD_INIT_OP_MR_MASK             0x000000F0u
+#define ARD_INIT_OP_MR_MASK             0x00000070u
 #define ARD_INIT_OP_MR_SHIFT            4u
+#define ARD_INIT_OP_RANK_MASK           0x00000F00u /* 0: every populated rank */
+#define ARD_INIT_OP_RANK_SHIFT          8u
+#define ARD_INIT_OP_NCK                 (1u << 12)  /* WAIT counts nCK */
 #define ARD_INIT_OP_END                 0u
-#define ARD_INIT_OP_RESET_LOW           1u
+#define ARD_INIT_OP_RESET_LOW           1u     /* RESET_n and CKE low */
 #define ARD_INIT_OP_RESET_HIGH          2u
 #define ARD_INIT_OP_CKE_LOW             3u
 #define ARD_INIT_OP_CKE_HIGH            4u
 #define ARD_INIT_OP_MRS                 5u
 #define ARD_INIT_OP_ZQCL                6u
 #define ARD_INIT_OP_WAIT                7u
+#define ARD_INIT_OP_RCW                 8u
+#define ARD_INIT_OP_DFI_HS              9u
+#define ARD_DFI_HS_LOW_FIRST            (1u << 0)   /* ARG of DFI_HS */
 
-/* Watchdogs */
+/* Safety supervisor: handshake timeouts (cycles, [23:0], 0 = off) */
+#define ARD_REG_TMO_INIT                0xA10u
+#define ARD_REG_TMO_CTRLUPD             0xA14u
+#define ARD_REG_TMO_PHYUPD              0xA18u /* type 0 */
+#define ARD_REG_TMO_LP                  0xA1Cu
+#define ARD_REG_TMO_PHYUPD_T(t)         ((t) == 0u ? 0xA18u : (0xA1Cu + 4u * (uint32_t)(t)))
+#define ARD_REG_TMO_PHYUPD_RESP         0xA2Cu
+
+/* Watchdogs (cycles, [23:0], 0 = off) */
 #define ARD_REG_WDOG_PORT               0xB00u
 #define ARD_REG_WDOG_REFRESH            0xB04u
 #define ARD_REG_WDOG_PROGRESS           0xB08u
+#define ARD_REG_WDOG_PORT_INFO          0xB0Cu /* RO */
+#define ARD_WDOG_INFO_ID_MASK           0x0000FFFFu
+#define ARD_WDOG_INFO_ID_SHIFT          0u
+#define ARD_WDOG_INFO_PORT_MASK         0x00030000u
+#define ARD_WDOG_INFO_PORT_SHIFT        16u
+#define ARD_WDOG_INFO_WRITE             (1u << 18)
+#define ARD_WDOG_INFO_VALID             (1u << 31)
 
 #endif /* ARD_REGS_H */

@@ -221,6 +221,15 @@ in that tree, so the read return path is missing from these figures. The port do
 top-level buses were checked there: bits of port 1 of ``i_awaddr``, ``i_wdata``, ``o_rlast``
 time against aclk_1, those of port 0 against aclk_0, APB against pclk, DFI against clk.
 
+DFI sequencer and safety supervisor, server-rdimm, commit ``3ee07b7``
+(``syn/run_unit.sh ard_safety server_rdimm 3ee07b7``): ard_safety 4,680 cells, 770 registers,
+worst setup slack 1120.1 ps (input to output, 11 levels, ``i_ureg_addr[11]`` ->
+``o_reg_rdata[22]``, the register read multiplexer), register to register 1813.2 ps (13 levels,
+``u_tmo.tick_cnt_r``), input to register 1472.6 ps (11 levels, ``i_tim[212]`` ->
+``u_tmo.refi_x225_r[14]``), register to output 1683.9 ps, hold 97.8 ps. ard_dfi_seq
+(``syn/run_unit.sh ard_dfi_seq server_rdimm 3ee07b7``) was started and had not finished when
+this page was written; ard_port with its watchdog was not re-synthesized.
+
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
 synchronizer: 179.6 ps against 2000) and ard_regs (bundle toggles: 132.8 ps against 2500).

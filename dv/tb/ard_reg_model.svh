@@ -85,7 +85,7 @@ class ard_reg_model;
     // Default initialization list: DDR4 power-up with the test plan's mode registers.
     init_op_reset = '{32'h1, 32'h7, 32'h2, 32'h7, 32'h4, 32'h1007, 32'h35, 32'h65, 32'h55,
                       32'h45, 32'h25, 32'h15, 32'h05, 32'h06, 32'h1007, 32'h9};
-    init_arg_reset = '{32'h0, 32'h1_3880, 32'h0, 32'h3_0d40, 32'h0, 32'h240, 32'h0, 32'h800,
+    init_arg_reset = '{32'h0, 32'h1_3880, 32'h0, 32'h3_0d40, 32'h0, 32'h240, 32'h0, 32'h1000,
                        32'h0, 32'h0, 32'h28, 32'h1, 32'hd50, 32'h0, 32'h400, 32'h0};
     tim_name = '{"cl", "cwl", "al", "pl", "rcd", "rp", "ras", "rc", "rtp", "wr", "ccd_s",
                  "ccd_l", "rrd_s", "rrd_l", "wtr_s", "wtr_l", "faw", "rfc", "refi", "xp", "xs",
@@ -282,8 +282,9 @@ class ard_reg_model;
   endtask
 
   // Timing, DFI latencies and modes from the device model's configuration, then init_skip
-  // (the DRAM is initialized outside the controller in this build).
-  task program_all(ard_dfi_agent_pkg::ard_ddr4_cfg c);
+  // (1: the DRAM counts as initialized outside the controller: the sequencer ends its list and
+  // releases traffic; 0: the test runs the initialization list itself).
+  task program_all(ard_dfi_agent_pkg::ard_ddr4_cfg c, bit init_skip = 1'b1);
     int unsigned tv[32];
     if (regs.size() == 0) begin
       fail("register map not available");
@@ -332,7 +333,7 @@ class ard_reg_model;
     set_field("ca_parity_en", c.ca_parity_en);
     set_field("wr_crc_en", c.wr_crc_en);
     set_field("gear_down_en", c.gear_down_en);
-    set_field("init_skip", 1);
+    set_field("init_skip", init_skip);
   endtask
 
 endclass

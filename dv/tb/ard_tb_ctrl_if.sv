@@ -1,6 +1,7 @@
 // ard_tb_ctrl_if: testbench control of the clocks and resets of tb_top: the reset of every
 // domain (driven by the environment), the clock periods in picoseconds (set by tb_top from the
-// plusargs) and the controller-cycle watchdog limit (set by the test).
+// plusargs), the controller-cycle watchdog limit (set by the test) and the controller's
+// interrupt and fault outputs.
 interface ard_tb_ctrl_if #(
   parameter int unsigned NUM_PORTS = ard_tb_cfg_pkg::TB_NUM_PORTS
 ) (
@@ -17,4 +18,9 @@ interface ard_tb_ctrl_if #(
   int unsigned          aclk_ps[NUM_PORTS];
   longint unsigned      watchdog_cycles;
   longint unsigned      cycle;
+  // Interrupt and fault outputs of the controller (observed by the tests)
+  logic                 irq;
+  logic                 fault_ce;
+  logic                 fault_ue;
+  logic                 fault_fatal;
 endinterface

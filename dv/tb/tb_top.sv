@@ -233,6 +233,11 @@ module tb_top;
   logic                  fault_ue;
   logic                  fault_fatal;
 
+  assign u_ctrl.irq         = irq;
+  assign u_ctrl.fault_ce    = fault_ce;
+  assign u_ctrl.fault_ue    = fault_ue;
+  assign u_ctrl.fault_fatal = fault_fatal;
+
   // The DRAM's RESET_n: the controller's, and low while the testbench resets the DRAM.
   assign u_dfi.dfi_reset_n = dut_dfi_reset_n & {DFI_PHASES{u_ctrl.dram_rst_n}};
 

@@ -17,6 +17,9 @@ class ard_test_base;
   longint unsigned drain_cycles    = 200000;
   string           fail_reason;
   bit              program_regs    = 1'b1;
+  // DFI_CTRL.init_skip of the common setup: 1 ends the controller's initialization list (the
+  // device model starts initialized); a test that runs the list clears it.
+  bit              init_skip       = 1'b1;
   // Region of each port's traffic: port p uses [region_base(p), region_base(p) + region_size).
   bit [39:0]       region_size     = 40'h4_0000;
 
@@ -69,7 +72,7 @@ class ard_test_base;
     env.reset_all();
     env.model_default_map();
     if (program_regs) begin
-      env.regs.program_all(env.dcfg);
+      env.regs.program_all(env.dcfg, init_skip);
       program_extra();
     end
     body();

@@ -221,7 +221,7 @@ package ard_safety_regs_pkg;
       REG_INIT_STEP_BASE + 12'h2C: val = 32'd576;  // tXPR = tRFC + 10 ns, nCK
       REG_INIT_STEP_BASE + 12'h30: val = init_op(INIT_OP_MRS, 3'd3);
       REG_INIT_STEP_BASE + 12'h38: val = init_op(INIT_OP_MRS, 3'd6);
-      REG_INIT_STEP_BASE + 12'h3C: val = 32'h0000_0800;  // tCCD_L 8
+      REG_INIT_STEP_BASE + 12'h3C: val = 32'h0000_1000;  // tCCD_L 8 (A12:A10 = 100)
       REG_INIT_STEP_BASE + 12'h40: val = init_op(INIT_OP_MRS, 3'd5);
       REG_INIT_STEP_BASE + 12'h48: val = init_op(INIT_OP_MRS, 3'd4);
       REG_INIT_STEP_BASE + 12'h50: val = init_op(INIT_OP_MRS, 3'd2);

@@ -1,0 +1,134 @@
+==============================================
+DFI sequencer and safety supervisor
+==============================================
+
+``rtl/safety``: ``ard_dfi_seq`` (with ``ard_dfi_seq_upd``), ``ard_safety`` (with
+``ard_safety_tmo``), and the per-port transaction watchdog ``rtl/port/ard_port_wdog``. Registers
+in ``doc/registers.rst`` ("Fault collector, DFI sequencer and watchdogs"), addresses in
+``rtl/safety/ard_safety_regs_pkg.sv``.
+
+Initialization
+==============
+
+Order after a controller reset:
+
+1. **PHY initialization handshake.** ``dfi_init_start`` is high from reset until
+   ``dfi_init_complete`` is seen (the DFI specification's initialization order: the PHY owns the
+   DFI, the controller drives deselect on every phase and issues nothing). RESET_n and CKE are
+   low. TMO_INIT times the handshake (fault ``tmo_init``).
+2. **The list.** The 16 INIT_STEP registers run from step 0, one step after the other (one fetch
+   cycle per step). Operations: RESET_LOW (RESET_n and CKE low), RESET_HIGH, CKE_LOW/CKE_HIGH
+   (rank mask), WAIT (controller cycles or nCK), MRS to MR0..MR6 (rank mask, one MRS per rank
+   through the scheduler's maintenance port MNT_DFI_SEQ; tMRD and tMOD are the timing engine's),
+   RCW (RDIMM control word: an MRS to MR7, BG0 = BA1 = BA0 = 1, with DA12..DA0 on A12..A0; the
+   RCD decodes it and does not forward it), ZQCL (tZQinit by the timing engine), DFI_HS (training
+   handoff: ``dfi_init_start`` until ``dfi_init_complete``, optionally after seeing it low first).
+   The list ends at END or after step 15.
+3. **Done.** INIT_STATUS.done, IRQ_INIT_DONE (one pulse). Until done, queue issue is held:
+   ``o_halt`` goes to the scheduler's ``i_halt`` (the arbiter keeps accepting requests into the
+   queues; nothing is issued from them), so traffic waits in the queues and the ports.
+
+The reset values of the list are the DDR4 power-up sequence with the test plan's DDR4-3200
+mode registers; the long waits (200 us, 500 us) are in registers.
+
+Start and skip (product behaviour). The list starts by itself after reset (step 2 above). The
+registers that hold it reset with the controller, so software that needs other values writes
+them and then INIT_CTRL.start: a running list then restarts from step 0 at its next step
+boundary, and a WAIT in progress ends at once (the default list is in its 200 us RESET_n-low
+wait for the first 80,000 cycles, so programming and starting takes no extra time).
+DFI_CTRL.init_skip = 1 (the DRAM was initialized outside the controller, for example by the PHY)
+ends the list at its next step boundary, again ending a WAIT at once: RESET_n goes high, CKE high
+on every populated rank, INIT_STATUS.skipped and done are set and traffic is released. The
+test bench's common setup writes init_skip = 1 (``dv/tests/ard_test_base.svh``); the bring-up
+test (``ard_test_init``) writes a short list and start instead. A command step (MRS, RCW,
+ZQCL) and DFI_HS always complete before a skip or restart takes effect. With init_skip still
+set, start ends the list again at once.
+
+Run-time MRS. After done, INIT_CTRL.mrs issues MRS_CMD (mode register 0..7, 7 being the RDIMM
+control word) to one rank through the maintenance port; the scheduler closes the rank's banks
+first (drain PREA). INIT_STATUS.mrs_busy / mrs_ack report it. MPR reads are not built: the
+maintenance port carries row commands only, so a read of the MPR pages would need the
+scheduler's column slot and a capture outside the read return path.
+
+PHY and controller updates
+==========================
+
+``ard_dfi_seq_upd``. On ``dfi_phyupd_req`` (after done) issue is held, the sequencer waits until
+no column command has been issued for the drain time (max(trddata_en + tphy_rdlat,
+tphy_wrlat) + 12 phases, in cycles, plus 3), so no burst is in flight, precharges every
+populated rank first when UPD_CTRL selects it for the request's type, raises
+``dfi_phyupd_ack`` and holds issue until the request drops. A controller update is requested
+every CTRLUPD_INTERVAL cycles (0: none) and after each SRX seen on the row commands
+(UPD_CTRL[4]); it waits for the same idle point, holds ``dfi_ctrlupd_req`` until the
+acknowledge (or the supervisor's TMO_CTRLUPD), withdraws it and resumes when the acknowledge has
+dropped. The two never overlap. Queue issue is held by ``i_halt``; maintenance commands of
+other requesters are not stopped by it: the refresh manager must not request while
+``halt_seq`` is high during an update (interface note below).
+
+Safety supervisor
+=================
+
+``ard_safety_tmo`` watches the DFI pins and the scheduler's outputs, independently of the
+sequencer's state: ``dfi_init_start`` without ``dfi_init_complete`` (TMO_INIT),
+``dfi_ctrlupd_req`` without acknowledge (TMO_CTRLUPD), ``dfi_phyupd_req`` without acknowledge
+(TMO_PHYUPD_RESP) and a PHY update held past the limit of its type (TMO_PHYUPD0..3, both
+``tmo_phyupd``); per rank, cycles without a REF on ``o_row_cmd`` beyond 9 x tREFI plus
+WDOG_REFRESH (paused between SRE and SRX, active after done with refresh enabled and the rank
+populated) — independent of the refresh manager; cycles with requests pending in a queue or a
+port busy, issue not held by the sequencer and no command at all (WDOG_PROGRESS). Each pulses
+once when its count reaches the limit; 0 disables it. The low-power and quiesce timeouts come
+from the refresh unit and ALERT_n held low from the monitor (``fault_src_t`` fields tied to 0
+until they land); a missing or extra read valid comes from the read return path.
+
+Port watchdogs. ``ard_port_wdog`` in each port keeps one entry {AXI ID, 4-bit age} per
+outstanding read (AR out of the AR FIFO to last R into the R FIFO) and write (AW out of the AW
+FIFO to B into the B FIFO). The supervisor ticks every WDOG_PORT / 8 cycles; ages saturate; a
+completion frees the oldest entry of its ID (AXI returns same-ID transactions in order, and
+same-ID entries of equal age are interchangeable for timing). An entry reaching age 9 reports
+once: between 1 and 1.125 times the limit. The first report is kept in WDOG_PORT_INFO (port,
+direction, ID) until FAULT_SRC_STATUS bit 23 is cleared.
+
+Fault collector
+===============
+
+Every field of ``fault_src_t`` is a source with a sticky status bit (W1C), an enable and a 2-bit
+severity (CE, UE, fatal; reset values in ``doc/registers.rst``). An enabled event sets the
+sticky FAULT_STATUS bit of its severity; o_fault_ce/ue/fatal are FAULT_STATUS under
+FAULT_ENABLE, registered (two cycles from the source pulse). IRQ_FAULT pulses for every enabled
+event. FAULT_TEST sets FAULT_STATUS bits directly (self-test of the outputs and the interrupt).
+FAULT_CTRL.halt holds queue issue while the fatal status is set (``halt_fault``).
+
+Interfaces and interface notes
+==============================
+
+* ``ard_ddrc``: ``i_halt = halt_seq | halt_fault | halt_cim`` (``halt_cim`` tied 0 for the
+  monitor); ``ard_dfi_cmd`` takes RESET_n and CKE from the sequencer; the DFI init, ctrlupd and
+  phyupd outputs, the fault outputs, IRQ_FAULT and IRQ_INIT_DONE, ``safety_reg_rdata`` and the
+  ``fault_src`` assembly are the supervisor's.
+* Refresh and power manager: start requesting after ``seq_init_done``; do not request while
+  ``halt_seq`` is high after done (PHY or controller update); ``refresh_fault_tmo_lp`` and
+  ``refresh_fault_tmo_quiesce`` connect to ``fault_src``; TMO_LP is held in ``ard_safety``.
+* ``ard_port`` has a tick input and three report outputs (``i_wdog_tick``, ``o_wdog_fire``,
+  ``o_wdog_fire_wr``, ``o_wdog_fire_id``).
+
+Limits of this build
+====================
+
+* MPR reads are not built (see above).
+* RDIMM address mirroring and B-side inversion are left to the RCD; the list issues one MRS per
+  rank with the same value.
+* The port watchdog keeps its own table (server-rdimm: 96 entries of 21 bits per port); folding
+  the age into the port's transaction tables would save most of it.
+* Without the refresh manager no REF is issued, so the refresh watchdog fires (fatal) about
+  60,800 cycles after done with the reset values; tests that run longer see ``wdog_refresh`` in
+  FAULT_SRC_STATUS. This is the watchdog doing its job, not a false report.
+
+What was run
+============
+
+``dv/tests/ard_test_init.svh`` (both configurations): bring-up through a short list, traffic
+checked by the scoreboard under controller updates and two PHY updates, the fault self-test,
+an induced port watchdog report and a PHY-update timeout. Results and synthesis figures are in
+``doc/units/synthesis.rst`` and the README. Not run: a PHY that drops ``dfi_init_complete`` for
+the training handoff (the device model keeps it high), run-time MRS, RCW, the forward-progress
+and refresh watchdogs, TMO_CTRLUPD and TMO_INIT expiry, the fatal halt.
