@@ -126,9 +126,11 @@ Limits of this build
 What was run
 ============
 
-``dv/tests/ard_test_init.svh`` (both configurations): bring-up through a short list, traffic
-checked by the scoreboard under controller updates and two PHY updates, the fault self-test,
-an induced port watchdog report and a PHY-update timeout. Results and synthesis figures are in
-``doc/units/synthesis.rst`` and the README. Not run: a PHY that drops ``dfi_init_complete`` for
-the training handoff (the device model keeps it high), run-time MRS, RCW, the forward-progress
-and refresh watchdogs, TMO_CTRLUPD and TMO_INIT expiry, the fatal halt.
+Lint (Verilator -Wall, slang) on both configurations and the unit synthesis of ard_safety
+(``doc/units/synthesis.rst``). ``dv/tests/ard_test_init.svh`` (bring-up through a short list,
+traffic checked by the scoreboard under controller updates and two PHY updates, the fault
+self-test, an induced port watchdog report and a PHY-update timeout) is registered for both
+configurations; its first runs are reported in the README by the integrator. Not covered by any
+test yet: a PHY that drops ``dfi_init_complete`` for the training handoff (the device model keeps
+it high), run-time MRS, RCW, the forward-progress and refresh watchdogs, TMO_CTRLUPD and
+TMO_INIT expiry, the fatal halt.

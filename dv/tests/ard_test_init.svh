@@ -41,14 +41,34 @@ class ard_test_init extends ard_test_base;
     int unsigned wrc;
     bit [17:0] v;
     case (cl)
-      9: clc = 0; 10: clc = 1; 11: clc = 2; 12: clc = 3; 13: clc = 4; 14: clc = 5; 15: clc = 6;
-      16: clc = 7; 18: clc = 8; 20: clc = 9; 22: clc = 10; 24: clc = 11; 23: clc = 12;
-      17: clc = 13; 19: clc = 14; 21: clc = 15;
+      9: clc = 0;
+      10: clc = 1;
+      11: clc = 2;
+      12: clc = 3;
+      13: clc = 4;
+      14: clc = 5;
+      15: clc = 6;
+      16: clc = 7;
+      18: clc = 8;
+      20: clc = 9;
+      22: clc = 10;
+      24: clc = 11;
+      23: clc = 12;
+      17: clc = 13;
+      19: clc = 14;
+      21: clc = 15;
       default: clc = 16 + cl - 25;
     endcase
     case (wr)
-      10: wrc = 0; 12: wrc = 1; 14: wrc = 2; 16: wrc = 3; 18: wrc = 4; 20: wrc = 5; 24: wrc = 6;
-      22: wrc = 7; 26: wrc = 8;
+      10: wrc = 0;
+      12: wrc = 1;
+      14: wrc = 2;
+      16: wrc = 3;
+      18: wrc = 4;
+      20: wrc = 5;
+      24: wrc = 6;
+      22: wrc = 7;
+      26: wrc = 8;
       default: wrc = 9;
     endcase
     v = '0;
@@ -103,8 +123,16 @@ class ard_test_init extends ard_test_base;
   task expect_outputs(bit ce, bit ue, bit fatal, string what);
     wait_cycles(8);
     if ({env.ctrl.fault_ce, env.ctrl.fault_ue, env.ctrl.fault_fatal} !== {ce, ue, fatal}) begin
-      fail($sformatf("%s: fault outputs ce/ue/fatal %b%b%b, expected %b%b%b", what,
-                     env.ctrl.fault_ce, env.ctrl.fault_ue, env.ctrl.fault_fatal, ce, ue, fatal));
+      fail($sformatf(
+           "%s: fault outputs ce/ue/fatal %b%b%b, expected %b%b%b",
+           what,
+           env.ctrl.fault_ce,
+           env.ctrl.fault_ue,
+           env.ctrl.fault_fatal,
+           ce,
+           ue,
+           fatal
+           ));
     end
   endtask
 
@@ -120,7 +148,7 @@ class ard_test_init extends ard_test_base;
     step(3, 32'h7, 100);  // 250 ns
     step(4, 32'h4, 0);  // CKE high
     step(5, 32'h1007, c.rfc + 16);  // tXPR
-    step(6, 32'h35, {14'd0, 15'd0, c.gear_down_en, 3'd0});  // MR3
+    step(6, 32'h35, {28'd0, c.gear_down_en, 3'd0});  // MR3
     step(7, 32'h65, 32'(mr6(c.ccd_l)));
     step(8, 32'h55, 32'(mr5(c.pl, c.ca_parity_en)));
     step(9, 32'h45, 0);  // MR4
@@ -145,8 +173,8 @@ class ard_test_init extends ard_test_base;
     if (v[16+:NR] != {NR{1'b1}}) fail($sformatf("CKE %b after initialization", v[16+:NR]));
     rd_reg(A_IRQ_STATUS, v);
     if (!v[IRQ_INIT_DONE_BIT]) fail("IRQ_INIT_DONE not set");
-    if (env.ddr.n_mrs != 7 * NR) fail($sformatf("%0d MRS seen, expected %0d", env.ddr.n_mrs,
-                                                7 * NR));
+    if (env.ddr.n_mrs != 7 * NR)
+      fail($sformatf("%0d MRS seen, expected %0d", env.ddr.n_mrs, 7 * NR));
     if (env.ddr.n_zq != NR) fail($sformatf("%0d ZQCL seen, expected %0d", env.ddr.n_zq, NR));
     $display("init: list done after %0d polls: %0d MRS, %0d ZQ", polls, env.ddr.n_mrs,
              env.ddr.n_zq);
