@@ -227,8 +227,11 @@ worst setup slack 1120.1 ps (input to output, 11 levels, ``i_ureg_addr[11]`` ->
 ``o_reg_rdata[22]``, the register read multiplexer), register to register 1813.2 ps (13 levels,
 ``u_tmo.tick_cnt_r``), input to register 1472.6 ps (11 levels, ``i_tim[212]`` ->
 ``u_tmo.refi_x225_r[14]``), register to output 1683.9 ps, hold 97.8 ps. ard_dfi_seq
-(``syn/run_unit.sh ard_dfi_seq server_rdimm 3ee07b7``) was started and had not finished when
-this page was written; ard_port with its watchdog was not re-synthesized.
+(``syn/run_unit.sh ard_dfi_seq server_rdimm 3ee07b7``): 8,096 cells, 835 registers, worst setup
+slack 1070.1 ps (input to output, 9 levels, ``i_ureg_addr[3]`` -> ``o_reg_rdata[22]``),
+register to register 1587.5 ps (15 levels, ``ctrlupd_intv_r[5]`` -> ``u_upd.intv_cnt_r[22]``),
+input to register 1273.1 ps (15 levels, ``i_dfi[59]`` -> ``u_upd.drain_ph_r[10]``), register to
+output 1458.1 ps, hold 96.7 ps.
 
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its

@@ -9,7 +9,9 @@
 // controller updates every 1500 cycles and two PHY updates; no fault source may fire.
 // Faults: FAULT_TEST forces each output (FAULT_ENABLE masks it, W1C clears it); a port
 // watchdog limit of 16 cycles makes one read of port 0 report port, direction and ID in
-// WDOG_PORT_INFO with a fatal fault; a PHY update held past TMO_PHYUPD sets tmo_phyupd.
+// WDOG_PORT_INFO with a fatal fault; a PHY update held past TMO_PHYUPD sets tmo_phyupd; a read
+// queued while every rank is disabled sets wdog_progress; with FAULT_CTRL.halt a forced fatal
+// status holds a read until the status is cleared.
 class ard_test_init extends ard_test_base;
 
   localparam bit [11:0] A_IRQ_STATUS = 12'h020;
@@ -24,8 +26,11 @@ class ard_test_init extends ard_test_base;
   localparam bit [11:0] A_STEP = 12'ha80;
   localparam bit [11:0] A_WDOG_PORT = 12'hb00;
   localparam bit [11:0] A_WDOG_PORT_INFO = 12'hb0c;
+  localparam bit [11:0] A_WDOG_PROGRESS = 12'hb08;
+  localparam bit [11:0] A_FAULT_CTRL = 12'h81c;
   localparam int unsigned SRC_TMO_PHYUPD = 20;
   localparam int unsigned SRC_WDOG_PORT = 23;
+  localparam int unsigned SRC_WDOG_PROGRESS = 25;
   localparam int unsigned IRQ_FAULT_BIT = 8;
   localparam int unsigned IRQ_INIT_DONE_BIT = 13;
   localparam int unsigned NR = ard_tb_cfg_pkg::TB_NUM_RANKS;
@@ -243,6 +248,32 @@ class ard_test_init extends ard_test_base;
     wr_reg(A_FAULT_STATUS, 32'h7);
     wr_reg(A_TMO_PHYUPD, 32'h1000);
     expect_outputs(0, 0, 0, "cleared after the PHY update timeout");
+    // Forward progress: every rank disabled (the timing engine blocks every command) with a
+    // read queued; after the report the ranks come back and the read completes.
+    wr_reg(A_WDOG_PROGRESS, 300);
+    env.regs.set_field("rank_en", 0);
+    env.drv[0].submit(make_txn(1'b0, 16'h0011, region_base(0) + 40'(LINE_BYTES), 0));
+    wait_cycles(1000);
+    rd_reg(A_FAULT_SRC_STATUS, v);
+    if (v != (32'd1 << SRC_WDOG_PROGRESS)) begin
+      fail($sformatf("FAULT_SRC_STATUS %08h with a stalled queue", v));
+    end
+    env.regs.set_field("rank_en", (1 << NR) - 1);
+    wait_idle();
+    wr_reg(A_WDOG_PROGRESS, 32'h0010_0000);
+    wr_reg(A_FAULT_SRC_STATUS, 32'hffff_ffff);
+    wr_reg(A_FAULT_STATUS, 32'h7);
+    // Fatal halt: with FAULT_CTRL.halt a forced fatal status holds issue until it is cleared.
+    wr_reg(A_FAULT_CTRL, 32'h1);
+    wr_reg(A_FAULT_TEST, 32'h4);
+    env.drv[0].submit(make_txn(1'b0, 16'h0022, region_base(0) + 40'(2 * LINE_BYTES), 0));
+    wait_cycles(500);
+    if (env.sb.outstanding() == 0) fail("a read completed while a fatal fault held issue");
+    wr_reg(A_FAULT_STATUS, 32'h4);
+    wait_idle();
+    if (env.sb.outstanding() != 0) fail("the read did not complete after the fatal status cleared");
+    wr_reg(A_FAULT_CTRL, 32'h0);
+    expect_outputs(0, 0, 0, "after the fatal halt");
   endtask
 
   virtual task body();

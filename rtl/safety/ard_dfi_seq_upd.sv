@@ -225,10 +225,15 @@ module ard_dfi_seq_upd
   assign o_ctrlupd_active  = (state_r == U_CTL_REQ) || (state_r == U_CTL_END);
 
 `ifndef SYNTHESIS
-  // The acknowledge only answers a request, and issue is held while it is given.
+  // The acknowledge rises only for a request, issue is held while it is given, and it drops
+  // in the cycle after the request is seen low.
   a_ack_has_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_dfi_phyupd_ack) |-> phy_req_r);
+  a_ack_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dfi_phyupd_ack |-> o_hold);
+  a_ack_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dfi_phyupd_ack |-> (phy_req_r && o_hold));
+      (o_dfi_phyupd_ack && !phy_req_r) |=> !o_dfi_phyupd_ack);
   // The two updates never overlap.
   a_no_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
