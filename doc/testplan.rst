@@ -217,6 +217,22 @@ error outside the injected fault).
    command that depends on it: a monitor-rule injection turns an ACT illegal; the column
    command of the same cycle must be blocked as well, and recovery must follow.
 
+Initialization, updates and faults
+==================================
+
+Every test except ``init`` sets DFI_CTRL.init_skip in the common setup: the controller ends its
+initialization list (which waits with RESET_n low after reset) and releases traffic at once; the
+device model starts initialized. ``init`` (both configurations) clears init_skip, programs a
+list with short waits (RESET_n low 40 cycles, 100 cycles to CKE, tXPR = tRFC + 10 ns, MR3, MR6,
+MR5, MR4, MR2, MR1, MR0 encoded by the test from the model's timing, ZQCL, 1,024 nCK, DFI
+handshake), starts it and checks done, not skipped, IRQ_INIT_DONE and 7 MRS and one ZQCL per
+rank at the model; then scoreboard-checked traffic under controller updates every 1,500 cycles
+and two PHY updates with no fault source set; then the fault outputs: FAULT_TEST on each output
+with FAULT_ENABLE and W1C, a port watchdog of 16 cycles (WDOG_PORT_INFO = port 0, read, the
+read's ID), a PHY update held past TMO_PHYUPD (tmo_phyupd only), a read queued with every rank
+disabled (wdog_progress only, the read completes after the ranks return) and the fatal halt
+(FAULT_CTRL.halt holds a read until FAULT_STATUS is cleared).
+
 Cover points
 ============
 
