@@ -227,10 +227,11 @@ list with short waits (RESET_n low 40 cycles, 100 cycles to CKE, tXPR = tRFC + 1
 MR5, MR4, MR2, MR1, MR0 encoded by the test from the model's timing, ZQCL, 1,024 nCK, DFI
 handshake), starts it and checks done, not skipped, IRQ_INIT_DONE and 7 MRS and one ZQCL per
 rank at the model; then scoreboard-checked traffic under controller updates every 1,500 cycles
-and two PHY updates with no fault source set; then the fault outputs: FAULT_TEST on each output
-with FAULT_ENABLE and W1C, a port watchdog of 16 cycles (WDOG_PORT_INFO = port 0, read, the
-read's ID), a PHY update held past TMO_PHYUPD (tmo_phyupd only), a read queued with every rank
-disabled (wdog_progress only, the read completes after the ranks return) and the fatal halt
+and two PHY updates with no fault source set (every region preloaded, so no read is
+uncorrectable); then the fault outputs: FAULT_TEST on each output with FAULT_ENABLE and W1C, a
+port watchdog of 8 cycles on a four-line read (WDOG_PORT_INFO = port 0, read, the read's ID), a
+PHY update held past TMO_PHYUPD (tmo_phyupd only), a read queued with every rank disabled
+(wdog_progress only, the read completes after the ranks return) and the fatal halt
 (FAULT_CTRL.halt holds a read until FAULT_STATUS is cleared).
 
 Cover points

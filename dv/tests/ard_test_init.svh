@@ -8,7 +8,7 @@
 // Traffic: writes and random reads/writes on every port, checked by the scoreboard, with
 // controller updates every 1500 cycles and two PHY updates; no fault source may fire.
 // Faults: FAULT_TEST forces each output (FAULT_ENABLE masks it, W1C clears it); a port
-// watchdog limit of 16 cycles makes one read of port 0 report port, direction and ID in
+// watchdog limit of 8 cycles makes one read of port 0 report port, direction and ID in
 // WDOG_PORT_INFO with a fatal fault; a PHY update held past TMO_PHYUPD sets tmo_phyupd; a read
 // queued while every rank is disabled sets wdog_progress; with FAULT_CTRL.halt a forced fatal
 // status holds a read until the status is cleared.
@@ -214,9 +214,11 @@ class ard_test_init extends ard_test_base;
     wr_reg(A_FAULT_STATUS, 32'h6);
     wr_reg(A_FAULT_ENABLE, 32'h7);
     expect_outputs(0, 0, 0, "W1C of UE and fatal");
-    // Port watchdog: a 16-cycle limit, one read of port 0.
-    wr_reg(A_WDOG_PORT, 16);
-    env.drv[0].submit(make_txn(1'b0, 16'h05a5, region_base(0), 0));
+    // Port watchdog: an 8-cycle limit (reported after 9 cycles), one read of four lines on
+    // port 0, which is outstanding in the controller domain for longer than that (the PHY read
+    // latency alone is 7 cycles).
+    wr_reg(A_WDOG_PORT, 8);
+    env.drv[0].submit(make_txn(1'b0, 16'h05a5, region_base(0), 4 * LINE_BYTES / STRB_W - 1));
     wait_idle();
     wait_cycles(50);
     wr_reg(A_WDOG_PORT, 32'h0010_0000);
@@ -277,6 +279,11 @@ class ard_test_init extends ard_test_base;
   endtask
 
   virtual task body();
+    // Every line of every port's region holds a valid codeword (reads of never-written lines
+    // would be uncorrectable and set ecc_ue).
+    for (int p = 0; p < NP; p++) begin
+      env.preload_range(region_base(p), int'(region_size / 40'(LINE_BYTES)));
+    end
     run_init();
     wr_reg(A_CTRLUPD_INTERVAL, 1500);
     write_region(32);
