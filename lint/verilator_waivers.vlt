@@ -28,8 +28,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_*'*"
 // Decoder report and corrected line: consumed by the error log and the scrub unit.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'dec_report'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'dec_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_alert_n'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'reg_wr_*'*"
+// The read return path's error address and syndrome go to the error log (not yet built).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_syndrome'*"
 
 // Register addresses of the unit register packages that their units (not yet built) will
 // decode; each waiver goes when its unit lands.
 lint_off -rule UNUSEDPARAM -file "*rtl/scrub/ard_scrub_regs_pkg.sv"
-lint_off -rule UNUSEDPARAM -file "*rtl/safety/ard_safety_regs_pkg.sv"

@@ -34,6 +34,7 @@ rtl/port/ard_port_freelist.sv
 rtl/port/ard_port_rd.sv
 rtl/port/ard_port_rob.sv
 rtl/port/ard_port_wr.sv
+rtl/port/ard_port_wdog.sv
 rtl/port/ard_port.sv
 rtl/arb/ard_arb_cam.sv
 rtl/arb/ard_arb_grant.sv
@@ -80,4 +81,8 @@ rtl/cim/ard_cim_inj.sv
 rtl/cim/ard_cim_hist.sv
 rtl/cim/ard_cim_rec.sv
 rtl/cim/ard_cim.sv
+rtl/safety/ard_dfi_seq_upd.sv
+rtl/safety/ard_dfi_seq.sv
+rtl/safety/ard_safety_tmo.sv
+rtl/safety/ard_safety.sv
 rtl/top/ard_ddrc.sv
