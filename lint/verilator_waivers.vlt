@@ -9,8 +9,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ard_pkg.sv"
 // the register map.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ard_csr_pkg.sv" -match "*INJ_*"
 
-// Top-level inputs and unit outputs consumed by units that are not yet built (refresh and power
-// manager, command integrity monitor with ALERT_n recovery, scrub and error log, DFI sequencer,
+// Top-level inputs and unit outputs consumed by units that are not yet built (command integrity
+// monitor with ALERT_n recovery, scrub and error log, DFI sequencer,
 // safety supervisor); each is listed in README.md under "Not yet built".
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_test_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_alert_n'*"
@@ -18,14 +18,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_init_co
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_ctrlupd_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_phyupd_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_phyupd_type'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_lp_ack'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_quiesce_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'reg_wr_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'port_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'rq_mnt_scrub_ok'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'mnt_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'err_*'*"
+// Handshake timeouts of the refresh and power manager, for the fault collector (safety
+// supervisor, not yet built).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'refresh_fault_tmo_*'*"
 
 // Register addresses of the unit register packages that their units (not yet built) will
 // decode; each waiver goes when its unit lands.

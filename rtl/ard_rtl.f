@@ -33,6 +33,7 @@ rtl/port/ard_port_freelist.sv
 rtl/port/ard_port_rd.sv
 rtl/port/ard_port_rob.sv
 rtl/port/ard_port_wr.sv
+rtl/port/ard_port_quiesce.sv
 rtl/port/ard_port.sv
 rtl/arb/ard_arb_cam.sv
 rtl/arb/ard_arb_grant.sv
@@ -57,6 +58,11 @@ rtl/timing/ard_timing_cnt.sv
 rtl/timing/ard_timing_cfg.sv
 rtl/timing/ard_timing_rank.sv
 rtl/timing/ard_timing.sv
+rtl/refresh/ard_refresh_rank.sv
+rtl/refresh/ard_refresh_lp.sv
+rtl/refresh/ard_refresh_quiesce.sv
+rtl/refresh/ard_refresh_regs.sv
+rtl/refresh/ard_refresh.sv
 rtl/ecc/ard_ecc_enc.sv
 rtl/ecc/ard_ecc_syn.sv
 rtl/wrpath/ard_wrpath_row_enc.sv

@@ -187,11 +187,50 @@ class ard_reg_model;
     add_field("addr_fold_en", "ECC_CTRL", 1, 1);
     add_field("demand_scrub_en", "ECC_CTRL", 2, 1);
     add_field("retry_max", "ECC_CTRL", 4, 4);
-    add_reg("REF_CTRL", 12'h400, 32'h0000_0881, 32'hff1, 32'hffff_ffff, ACC_RW);
+    add_reg("REF_CTRL", 12'h400, 32'h0003_0881, 32'h0137_7ff1, 32'hffff_ffff, ACC_RW);
     add_field("ref_en", "REF_CTRL", 0, 1);
+    add_field("ref_postpone_max", "REF_CTRL", 4, 4);
+    add_field("ref_pullin_max", "REF_CTRL", 8, 4);
+    add_field("fgr_mode", "REF_CTRL", 12, 2);
+    add_field("temp_2x", "REF_CTRL", 14, 1);
+    add_field("zq_en", "REF_CTRL", 16, 1);
+    add_field("zq_srx_long", "REF_CTRL", 17, 1);
+    add_field("sr_clk_dis", "REF_CTRL", 18, 1);
+    add_field("lp_pd_en", "REF_CTRL", 20, 1);
+    add_field("lp_sr_en", "REF_CTRL", 21, 1);
+    add_field("quiesce_sr", "REF_CTRL", 24, 1);
     add_reg("REF_ZQ_INTERVAL", 12'h404, 32'd51_200_000, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
+    add_field("zq_interval", "REF_ZQ_INTERVAL", 0, 32);
     add_reg("REF_PD_IDLE", 12'h408, 32'h0, 32'hffff, 32'hffff_ffff, ACC_RW);
+    add_field("pd_idle", "REF_PD_IDLE", 0, 16);
     add_reg("REF_SR_IDLE", 12'h40c, 32'h0, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
+    add_field("sr_idle", "REF_SR_IDLE", 0, 24);
+    add_reg("REF_RFC", 12'h410, 32'h0100_01a0, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("REF_LP", 12'h414, 32'h0100_0082, 32'hffff_00ff, 32'hffff_ffff, ACC_RW);
+    add_field("lp_tmo", "REF_LP", 16, 16);
+    add_reg("REF_QUIESCE_TMO", 12'h418, 32'd400_000, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
+    add_field("quiesce_tmo", "REF_QUIESCE_TMO", 0, 32);
+    // Refresh and power manager status and commands; counters and per-rank state change on
+    // their own (not compared), ranks beyond the configuration read 0.
+    add_reg("REF_STATUS", 12'h600, 32'h0, 32'h0, 32'h0000_1fff, ACC_RO);
+    add_reg("REF_CMD", 12'h604, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
+    add_reg("REF_PWR_CTRL", 12'h608, 32'h0, 32'h1, 32'hffff_ffff, ACC_RW);
+    add_field("sr_req", "REF_PWR_CTRL", 0, 1);
+    add_reg("REF_FAULT", 12'h60c, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
+    add_reg("REF_TICK", 12'h610, 32'h0, 32'h0, 32'h0, ACC_RO);
+    add_reg("REF_ZQ_TIMER", 12'h614, 32'h0, 32'h0, 32'h0, ACC_RO);
+    add_reg("REF_LP_TIMER", 12'h618, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
+    add_reg("REF_Q_TIMER", 12'h61c, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
+    for (int r = 0; r < 4; r++) begin
+      add_reg($sformatf("REF_RANK%0d_STATE", r), 12'h620 + 12'(16 * r), 32'h0, 32'h0,
+              (r < NR) ? 32'h0 : 32'hffff_ffff, ACC_RO);
+      add_reg($sformatf("REF_RANK%0d_IDLE", r), 12'h624 + 12'(16 * r), 32'h0, 32'h0,
+              (r < NR) ? 32'h0 : 32'hffff_ffff, ACC_RO);
+      add_reg($sformatf("REF_RANK%0d_REF_CNT", r), 12'h628 + 12'(16 * r), 32'h0, 32'h0,
+              (r < NR) ? 32'h0 : 32'hffff_ffff, ACC_RO);
+      add_reg($sformatf("REF_RANK%0d_BUSY", r), 12'h62c + 12'(16 * r), 32'h0, 32'h0,
+              (r < NR) ? 32'h0 : 32'hffff_ffff, ACC_RO);
+    end
     add_reg("INJ_CTRL", 12'h440, 32'h0, 32'hff1f_7ff3, 32'hffff_ffff, ACC_RW);
     // Registers of units not yet built: reset value, writes accepted (RO refused), no effect.
     add_reg("FAULT_STATUS", 12'h800, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);

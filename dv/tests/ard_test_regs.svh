@@ -38,7 +38,10 @@ class ard_test_regs extends ard_test_base;
                     rm.regs[i].name, " reset value"});
     end
     // Write / read back of the writable registers, full and partial strobes; an unprivileged
-    // write is refused; PPROT[1] and PPROT[2] are ignored.
+    // write is refused; PPROT[1] and PPROT[2] are ignored. Refresh is off meanwhile (random
+    // tRFC or tREFI values must not reach REF commands to the device model); REF_CTRL's own
+    // write and read back turn it on again at the end.
+    env.apb.write(12'h400, rm.regs[rm.find_reg("REF_CTRL")].reset & ~32'h1, e);
     foreach (rm.regs[i]) begin
       if (rm.regs[i].acc != ard_reg_model::ACC_RW) continue;
       exp = rm.regs[i].reset;
@@ -48,6 +51,8 @@ class ard_test_regs extends ard_test_base;
         // reserved read entries and the write watermarks must fit the queues).
         if (rm.regs[i].name == "SCHED_CTRL") v[27:20] = rm.regs[i].reset[27:20];
         if (rm.regs[i].name == "SCHED_WM") v[14:0] = rm.regs[i].reset[14:0];
+        // The refresh mode must match the devices' mode register (the test writes no MRS).
+        if (rm.regs[i].name == "REF_CTRL") v[13:12] = rm.regs[i].reset[13:12];
         strb = (k == 0) ? 4'hf : 4'($urandom_range(1, 15));
         env.apb.write(rm.regs[i].addr, v, e, strb, (k == 2) ? 7 : 1);
         if (e) fail($sformatf("PSLVERR on a write of %s", rm.regs[i].name));

@@ -118,14 +118,34 @@ package ard_csr_pkg;
     logic [7:0] ce_threshold;   // device CE count that marks a device failed
   } ecc_cfg_t;
 
-  // Refresh and power (ard_refresh, not yet built: fields exist with reset values).
+  // Refresh and power (ard_refresh).
+  typedef enum logic [1:0] {
+    FGR_1X = 2'd0,  // tREFI, tRFC1
+    FGR_2X = 2'd1,  // tREFI / 2, tRFC2
+    FGR_4X = 2'd2   // tREFI / 4, tRFC4
+  } fgr_mode_e;
+
   typedef struct packed {
-    logic        ref_en;
-    logic [3:0]  ref_postpone_max;  // up to 8 by DDR4
-    logic [3:0]  ref_pullin_max;
-    logic [31:0] zq_interval;       // cycles between ZQCS
-    logic [15:0] pd_idle;           // idle cycles before precharge power-down, 0 = off
-    logic [23:0] sr_idle;           // idle cycles before self-refresh, 0 = off
+    logic             ref_en;
+    logic [3:0]       ref_postpone_max;  // up to 8 by DDR4
+    logic [3:0]       ref_pullin_max;    // up to 8 by DDR4
+    fgr_mode_e        fgr_mode;          // fine-granularity refresh mode (as programmed in MR3)
+    logic             temp_2x;           // high temperature: refresh at twice the rate
+    logic             zq_en;             // periodic ZQCS
+    logic             zq_srx_long;       // ZQCL after self-refresh exit (else ZQCS)
+    logic             sr_clk_dis;        // DRAM clock disabled while every rank self-refreshes
+    logic             lp_pd_en;          // DFI low-power handshake in power-down
+    logic             lp_sr_en;          // DFI low-power handshake in self-refresh
+    logic             quiesce_sr;        // a quiesce ends in self-refresh
+    logic [31:0]      zq_interval;       // cycles between ZQCS
+    logic [15:0]      pd_idle;           // idle cycles before precharge power-down, 0 = off
+    logic [23:0]      sr_idle;           // idle cycles before self-refresh, 0 = off
+    logic [TIM_W-1:0] rfc2;              // tRFC2 (nCK), 2x mode
+    logic [TIM_W-1:0] rfc4;              // tRFC4 (nCK), 4x mode
+    logic [3:0]       lp_wakeup_pd;      // dfi_lp_wakeup in power-down
+    logic [3:0]       lp_wakeup_sr;      // dfi_lp_wakeup in self-refresh
+    logic [15:0]      lp_tmo;            // cycles from dfi_lp_*_req to dfi_lp_ack, 0 = off
+    logic [31:0]      quiesce_tmo;       // cycles from quiesce request to ack, 0 = off
   } ref_cfg_t;
 
   // Diagnostic error injection kinds (inject_cfg_t.kind), as in doc/registers.rst.
@@ -300,6 +320,20 @@ package ard_csr_pkg;
     c.refr.zq_interval      = 32'd51_200_000;  // 128 ms at 400 MHz
     c.refr.pd_idle          = 16'd0;
     c.refr.sr_idle          = 24'd0;
+    c.refr.fgr_mode         = FGR_1X;
+    c.refr.temp_2x          = 1'b0;
+    c.refr.zq_en            = 1'b1;
+    c.refr.zq_srx_long      = 1'b1;
+    c.refr.sr_clk_dis       = 1'b0;
+    c.refr.lp_pd_en         = 1'b0;
+    c.refr.lp_sr_en         = 1'b0;
+    c.refr.quiesce_sr       = 1'b0;
+    c.refr.rfc2             = 16'd416;  // 260 ns, 8 Gb
+    c.refr.rfc4             = 16'd256;  // 160 ns, 8 Gb
+    c.refr.lp_wakeup_pd     = 4'd2;
+    c.refr.lp_wakeup_sr     = 4'd8;
+    c.refr.lp_tmo           = 16'd256;
+    c.refr.quiesce_tmo      = 32'd400_000;  // 1 ms at 400 MHz
     c.inject = '0;
     return c;
   endfunction

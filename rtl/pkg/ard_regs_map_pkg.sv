@@ -54,6 +54,9 @@ package ard_regs_map_pkg;
     REG_REF_ZQ_INTERVAL = 12'h404,
     REG_REF_PD_IDLE = 12'h408,
     REG_REF_SR_IDLE = 12'h40C,
+    REG_REF_RFC = 12'h410,  // [15:0] tRFC2, [31:16] tRFC4
+    REG_REF_LP = 12'h414,  // [3:0] wakeup in power-down, [7:4] in self-refresh, [31:16] timeout
+    REG_REF_QUIESCE_TMO = 12'h418,
     REG_INJ_CTRL = 12'h440
   } reg_addr_e;
 
@@ -197,7 +200,7 @@ package ard_regs_map_pkg;
     hit |= in_range(addr, REG_DFI_TPHY_WRLAT, REG_DFI_CTRL);
     hit |= in_range(addr, REG_SCHED_WM, REG_SCHED_RETIRE) || (addr == REG_QOS_CTRL);
     hit |= in_range(addr, REG_QOS_CREDIT_BASE, REG_QOS_CREDIT_LAST) || (addr == REG_ECC_CTRL);
-    hit |= in_range(addr, REG_REF_CTRL, REG_REF_SR_IDLE) || (addr == REG_INJ_CTRL);
+    hit |= in_range(addr, REG_REF_CTRL, REG_REF_QUIESCE_TMO) || (addr == REG_INJ_CTRL);
     // 0x11C lies between the selector registers and the XOR masks and is not mapped.
     return hit && (addr[1:0] == 2'b00) && (addr != 12'h11C);
   endfunction
@@ -333,10 +336,28 @@ package ard_regs_map_pkg;
           v[0]    = c.refr.ref_en;
           v[7:4]  = c.refr.ref_postpone_max;
           v[11:8] = c.refr.ref_pullin_max;
+          v[13:12] = c.refr.fgr_mode;
+          v[14]    = c.refr.temp_2x;
+          v[16]    = c.refr.zq_en;
+          v[17]    = c.refr.zq_srx_long;
+          v[18]    = c.refr.sr_clk_dis;
+          v[20]    = c.refr.lp_pd_en;
+          v[21]    = c.refr.lp_sr_en;
+          v[24]    = c.refr.quiesce_sr;
         end
         REG_REF_ZQ_INTERVAL: v = c.refr.zq_interval;
         REG_REF_PD_IDLE:     v[15:0] = c.refr.pd_idle;
         REG_REF_SR_IDLE:     v[23:0] = c.refr.sr_idle;
+        REG_REF_RFC: begin
+          v[15:0]  = c.refr.rfc2;
+          v[31:16] = c.refr.rfc4;
+        end
+        REG_REF_LP: begin
+          v[3:0]   = c.refr.lp_wakeup_pd;
+          v[7:4]   = c.refr.lp_wakeup_sr;
+          v[31:16] = c.refr.lp_tmo;
+        end
+        REG_REF_QUIESCE_TMO: v = c.refr.quiesce_tmo;
         REG_INJ_CTRL: begin
           v[0]     = c.inject.en;
           v[1]     = c.inject.once;
@@ -425,10 +446,29 @@ package ard_regs_map_pkg;
           c.refr.ref_en           = v[0];
           c.refr.ref_postpone_max = v[7:4];
           c.refr.ref_pullin_max   = v[11:8];
+          // The reserved encoding 3 reads back as written and acts as 1x (ard_refresh).
+          c.refr.fgr_mode         = fgr_mode_e'(v[13:12]);
+          c.refr.temp_2x          = v[14];
+          c.refr.zq_en            = v[16];
+          c.refr.zq_srx_long      = v[17];
+          c.refr.sr_clk_dis       = v[18];
+          c.refr.lp_pd_en         = v[20];
+          c.refr.lp_sr_en         = v[21];
+          c.refr.quiesce_sr       = v[24];
         end
         REG_REF_ZQ_INTERVAL: c.refr.zq_interval = v;
         REG_REF_PD_IDLE:     c.refr.pd_idle = v[15:0];
         REG_REF_SR_IDLE:     c.refr.sr_idle = v[23:0];
+        REG_REF_RFC: begin
+          c.refr.rfc2 = v[15:0];
+          c.refr.rfc4 = v[31:16];
+        end
+        REG_REF_LP: begin
+          c.refr.lp_wakeup_pd = v[3:0];
+          c.refr.lp_wakeup_sr = v[7:4];
+          c.refr.lp_tmo       = v[31:16];
+        end
+        REG_REF_QUIESCE_TMO: c.refr.quiesce_tmo = v;
         REG_INJ_CTRL: begin
           c.inject.en      = v[0];
           c.inject.once    = v[1];

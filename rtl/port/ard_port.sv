@@ -97,7 +97,10 @@ module ard_port
   input  logic                          i_rob_wr_err,    // answer the line's beats SLVERR
   // Status
   output logic                          o_par_err,       // pulse: AXI address or W parity error
-  output logic                          o_busy           // a transaction is outstanding
+  output logic                          o_busy,          // a transaction is outstanding
+  // Quiesce (controller clock domain levels)
+  input  logic                          i_quiesce,       // stop taking requests
+  output logic                          o_quiet          // every AXI channel closed
 );
   // FIFO depths: a pointer takes two destination-clock cycles to cross and its answer two
   // source-clock cycles back, so about six source cycles of entries are in flight; 16 entries
@@ -165,14 +168,39 @@ module ard_port
       addr_par: i_araddr_par
   };
 
+  // Quiesce: address channels closed at once, the W channel at a write-burst boundary.
+  logic q_gate_ax;
+  logic q_gate_w;
+  logic aw_fifo_ready;
+  logic w_fifo_ready;
+  logic ar_fifo_ready;
+
+  ard_port_quiesce u_quiesce (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_quiesce (i_quiesce),
+    .o_quiet   (o_quiet),
+    .i_aclk    (i_aclk),
+    .i_arst_n  (i_arst_n),
+    .i_aw_hs   (i_awvalid && o_awready),
+    .i_w_hs    (i_wvalid && o_wready),
+    .i_wlast   (i_wlast),
+    .o_gate_ax (q_gate_ax),
+    .o_gate_w  (q_gate_w)
+  );
+
+  assign o_awready = aw_fifo_ready && !q_gate_ax;
+  assign o_wready  = w_fifo_ready && !q_gate_w;
+  assign o_arready = ar_fifo_ready && !q_gate_ax;
+
   ard_async_fifo #(
     .WIDTH (AX_W),
     .DEPTH (AX_DEPTH)
   ) u_aw_fifo (
     .i_wclk   (i_aclk),
     .i_wrst_n (i_arst_n),
-    .i_wvalid (i_awvalid),
-    .o_wready (o_awready),
+    .i_wvalid (i_awvalid && !q_gate_ax),
+    .o_wready (aw_fifo_ready),
     .i_wdata  (aw_in),
     .i_rclk   (i_clk),
     .i_rrst_n (i_rst_n),
@@ -187,8 +215,8 @@ module ard_port
   ) u_w_fifo (
     .i_wclk   (i_aclk),
     .i_wrst_n (i_arst_n),
-    .i_wvalid (i_wvalid),
-    .o_wready (o_wready),
+    .i_wvalid (i_wvalid && !q_gate_w),
+    .o_wready (w_fifo_ready),
     .i_wdata  ({i_wdata, i_wstrb, i_wdata_par, i_wlast}),
     .i_rclk   (i_clk),
     .i_rrst_n (i_rst_n),
@@ -205,8 +233,8 @@ module ard_port
   ) u_ar_fifo (
     .i_wclk   (i_aclk),
     .i_wrst_n (i_arst_n),
-    .i_wvalid (i_arvalid),
-    .o_wready (o_arready),
+    .i_wvalid (i_arvalid && !q_gate_ax),
+    .o_wready (ar_fifo_ready),
     .i_wdata  (ar_in),
     .i_rclk   (i_clk),
     .i_rrst_n (i_rst_n),

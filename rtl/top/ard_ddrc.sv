@@ -5,7 +5,7 @@
 // path and the read return path, and synchronizes each domain's reset.
 // Latency: see doc/architecture.rst (idle row-hit read budget).
 // Handshakes: AXI4, APB4, DFI 1:4 (see doc/integration.rst).
-// Units not yet built (refresh and power manager, command integrity monitor, scrub and error
+// Units not yet built (command integrity monitor, scrub and error
 // log, DFI sequencer and safety supervisor) are not instantiated; the top-level outputs and
 // unit inputs that they will drive are held at their idle values here and listed in README.md.
 module ard_ddrc
@@ -229,6 +229,8 @@ module ard_ddrc
   logic                                  rob_wr_err;
   logic [P-1:0]                          port_par_err;
   logic [P-1:0]                          port_busy;
+  logic                                  refresh_port_gate;  // quiesce: ports stop
+  logic [P-1:0]                          port_quiet;         // quiesce: port has stopped
 
   for (genvar p = 0; p < P; p++) begin : g_port
     ard_port #(
@@ -301,7 +303,9 @@ module ard_ddrc
       .i_rob_wr_data     (rob_wr_data),
       .i_rob_wr_err      (rob_wr_err),
       .o_par_err         (port_par_err[p]),
-      .o_busy            (port_busy[p])
+      .o_busy            (port_busy[p]),
+      .i_quiesce         (refresh_port_gate),
+      .o_quiet           (port_quiet[p])
     );
   end
 
@@ -599,10 +603,72 @@ module ard_ddrc
   logic                                  rd_credit_return;
   logic                                  row_hit_event;
 
-  // Maintenance requesters (refresh manager, DFI sequencer, recovery) are not yet built.
-  assign mnt_valid  = '0;
-  assign mnt_cmd    = '0;
-  assign mnt_urgent = '0;
+  // Maintenance requesters: the refresh and power manager (below); the DFI sequencer and the
+  // recovery are not yet built.
+  assign mnt_valid[MNT_DFI_SEQ]   = 1'b0;
+  assign mnt_cmd[MNT_DFI_SEQ]     = '0;
+  assign mnt_urgent[MNT_DFI_SEQ]  = 1'b0;
+  assign mnt_valid[MNT_RECOVERY]  = 1'b0;
+  assign mnt_cmd[MNT_RECOVERY]    = '0;
+  assign mnt_urgent[MNT_RECOVERY] = 1'b0;
+
+  // ---------------------------------------------------------------------------------------------
+  // Refresh and power manager
+  // ---------------------------------------------------------------------------------------------
+  logic [NR-1:0]    refresh_cke;
+  logic [NR-1:0]    cke;
+  logic [TIM_W-1:0] refresh_rfc;
+  tim_cfg_t         tim_ref;
+  logic             refresh_fault_tmo_lp;
+  logic             refresh_fault_tmo_quiesce;
+
+  ard_refresh #(
+    .CFG(CFG)
+  ) u_refresh (
+    .i_clk                  (i_clk),
+    .i_rst_n                (rst_n),
+    .i_cfg                  (cfg.refr),
+    .i_tim                  (cfg.tim),
+    .i_rank_en              (cfg.dfi.rank_en[NR-1:0]),
+    .i_rq_valid             (rq_valid),
+    .i_rq_addr              (rq_addr),
+    .i_wq_valid             (wq_valid),
+    .i_wq_addr              (wq_addr),
+    .i_port_busy            (port_busy),
+    .i_port_quiet           (port_quiet),
+    .o_port_gate            (refresh_port_gate),
+    .o_mnt_valid            (mnt_valid[MNT_REFRESH]),
+    .o_mnt_cmd              (mnt_cmd[MNT_REFRESH]),
+    .o_mnt_urgent           (mnt_urgent[MNT_REFRESH]),
+    .i_mnt_ack              (mnt_ack[MNT_REFRESH]),
+    .o_cke                  (refresh_cke),
+    .o_rfc                  (refresh_rfc),
+    .o_dfi_lp_ctrl_req      (o_dfi_lp_ctrl_req),
+    .o_dfi_lp_data_req      (o_dfi_lp_data_req),
+    .o_dfi_lp_wakeup        (o_dfi_lp_wakeup),
+    .i_dfi_lp_ack           (i_dfi_lp_ack),
+    .o_dfi_dram_clk_disable (o_dfi_dram_clk_disable),
+    .i_quiesce_req          (i_quiesce_req),
+    .o_quiesce_ack          (o_quiesce_ack),
+    .o_fault_tmo_lp         (refresh_fault_tmo_lp),
+    .o_fault_tmo_quiesce    (refresh_fault_tmo_quiesce),
+    .i_reg_wr_valid         (reg_wr_valid),
+    .i_reg_wr_addr          (reg_wr_addr),
+    .i_reg_wr_data          (reg_wr_data),
+    .i_reg_wr_strb          (reg_wr_strb),
+    .i_ureg_addr            (ureg_addr),
+    .o_reg_rdata            (refresh_reg_rdata)
+  );
+
+  // CKE: the refresh manager's level; the initialization sequencer's CKE is ANDed in here when
+  // it lands (CKE low during power-up).
+  assign cke = refresh_cke;
+
+  // The timing engine takes tRFC of the programmed fine-granularity refresh mode.
+  always_comb begin
+    tim_ref     = cfg.tim;
+    tim_ref.rfc = refresh_rfc;
+  end
 
   ard_sched #(
     .CFG(CFG)
@@ -659,7 +725,7 @@ module ard_ddrc
   ) u_timing (
     .i_clk     (i_clk),
     .i_rst_n   (rst_n),
-    .i_tim     (cfg.tim),
+    .i_tim     (tim_ref),
     .i_dfi     (cfg.dfi),
     .i_row_cmd (row_cmd),
     .i_col_cmd (col_cmd),
@@ -679,7 +745,7 @@ module ard_ddrc
     .i_tim             (cfg.tim),
     .i_row_cmd         (row_cmd),
     .i_col_cmd         (col_cmd),
-    .i_cke             ({NR{1'b1}}),  // power manager not yet built: CKE held high
+    .i_cke             (cke),
     .i_reset_n         (1'b1),        // DFI sequencer not yet built: RESET_n held high
     .o_dfi_address     (o_dfi_address),
     .o_dfi_bank        (o_dfi_bank),
@@ -854,8 +920,6 @@ module ard_ddrc
   // ---------------------------------------------------------------------------------------------
   assign cim_reg_rdata = (cim_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                        : cim_reg_reset(ureg_addr);
-  assign refresh_reg_rdata = (refresh_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
-                           : refresh_reg_reset(ureg_addr);
   assign scrub_reg_rdata = (scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                          : scrub_reg_reset(ureg_addr);
   assign safety_reg_rdata = (safety_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
@@ -864,11 +928,6 @@ module ard_ddrc
   assign o_dfi_init_start       = 1'b0;
   assign o_dfi_ctrlupd_req      = 1'b0;
   assign o_dfi_phyupd_ack       = 1'b0;
-  assign o_dfi_lp_ctrl_req      = 1'b0;
-  assign o_dfi_lp_data_req      = 1'b0;
-  assign o_dfi_lp_wakeup        = '0;
-  assign o_dfi_dram_clk_disable = 1'b0;
-  assign o_quiesce_ack          = 1'b0;
   assign o_fault_ce             = 1'b0;
   assign o_fault_ue             = 1'b0;
   assign o_fault_fatal          = 1'b0;

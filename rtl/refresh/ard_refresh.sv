@@ -1,0 +1,453 @@
+// ard_refresh: refresh and power manager.
+// Function: one refresh tick counter for all ranks that gives rank k its refresh interval
+// (tREFI of the mode: /2 in 2x, /4 in 4x fine-granularity refresh, /2 again at high
+// temperature) in turn, NR ticks per interval, so that the refreshes of different ranks are
+// staggered; the periodic ZQCS timer; per-rank queue occupancy (registered OR over the queue
+// entries' valid and rank); per rank the refresh debt, ZQ and power state (ard_refresh_rank);
+// one maintenance request at a time to the scheduler's MNT_REFRESH requester (urgent ranks
+// first, then the lowest rank); the DFI low-power handshake and DRAM clock disable
+// (ard_refresh_lp); the quiesce handshake (ard_refresh_quiesce); the unit's registers
+// (ard_refresh_regs); the CKE level per rank and the tRFC of the refresh mode for the timing
+// engine.
+// Latency: a rank's request reaches o_mnt_valid one cycle after the rank raised it; the
+// occupancy is one cycle behind the queues.
+// Handshakes: o_mnt_valid / o_mnt_cmd held until i_mnt_ack, low in the cycle after it; DFI
+// low-power request / acknowledge; quiesce request / acknowledge (four-phase).
+module ard_refresh
+  import ard_pkg::*;
+  import ard_csr_pkg::*;
+  import ard_refresh_regs_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_SERVER_RDIMM
+) (
+  input  logic                                 i_clk,
+  input  logic                                 i_rst_n,
+  // Settings
+  input  ref_cfg_t                             i_cfg,
+  // verilator lint_off UNUSEDSIGNAL
+  // (refresh, ZQ and clock-enable times are used; the bank and column times are not)
+  input  tim_cfg_t                             i_tim,
+  // verilator lint_on UNUSEDSIGNAL
+  input  logic [CFG.NUM_RANKS-1:0]             i_rank_en,
+  // Queue view
+  input  logic [CFG.RDQ_DEPTH-1:0]             i_rq_valid,
+  input  line_addr_t [CFG.RDQ_DEPTH-1:0]       i_rq_addr,
+  input  logic [CFG.WRQ_DEPTH-1:0]             i_wq_valid,
+  input  line_addr_t [CFG.WRQ_DEPTH-1:0]       i_wq_addr,
+  // Ports (controller clock domain)
+  input  logic [CFG.NUM_PORTS-1:0]             i_port_busy,
+  input  logic [CFG.NUM_PORTS-1:0]             i_port_quiet,    // port has stopped (synced)
+  output logic                                 o_port_gate,     // ports stop taking requests
+  // Maintenance request (scheduler requester MNT_REFRESH)
+  output logic                                 o_mnt_valid,
+  output row_cmd_t                             o_mnt_cmd,
+  output logic                                 o_mnt_urgent,
+  input  logic                                 i_mnt_ack,
+  // CKE per rank and tRFC of the refresh mode (nCK)
+  output logic [CFG.NUM_RANKS-1:0]             o_cke,
+  output logic [TIM_W-1:0]                     o_rfc,
+  // DFI low-power interface
+  output logic                                 o_dfi_lp_ctrl_req,
+  output logic                                 o_dfi_lp_data_req,
+  output logic [3:0]                           o_dfi_lp_wakeup,
+  input  logic                                 i_dfi_lp_ack,
+  output logic                                 o_dfi_dram_clk_disable,
+  // Quiesce handshake
+  input  logic                                 i_quiesce_req,
+  output logic                                 o_quiesce_ack,
+  // Faults (pulses, to the fault collector)
+  output logic                                 o_fault_tmo_lp,
+  output logic                                 o_fault_tmo_quiesce,
+  // Registers
+  input  logic                                 i_reg_wr_valid,
+  input  reg_addr_t                            i_reg_wr_addr,
+  input  reg_data_t                            i_reg_wr_data,
+  input  reg_strb_t                            i_reg_wr_strb,
+  input  reg_addr_t                            i_ureg_addr,
+  output reg_data_t                            o_reg_rdata
+);
+
+  localparam int unsigned NR = CFG.NUM_RANKS;
+  localparam int unsigned NRW = (NR > 1) ? $clog2(NR) : 1;
+  localparam int unsigned NR_SHIFT = $clog2(NR);
+  localparam logic [TIM_W-1:0] CYC_NCK = TIM_W'(4);  // nCK per controller cycle
+
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("ard_refresh: unsupported configuration");
+  end
+
+  // nCK to cycles, rounded up
+  function automatic logic [TIM_W-1:0] to_cyc(input logic [TIM_W-1:0] nck);
+    return TIM_W'(({2'b0, nck} + (TIM_W + 2)'(3)) >> 2);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Times in cycles and the refresh interval of the mode (registered: settings are static)
+  // ---------------------------------------------------------------------------------------------
+  logic [TIM_W-1:0] rfc_r;
+  logic [TIM_W-1:0] rfc_cyc_r;
+  logic [TIM_W-1:0] zq_cyc_r;
+  logic [TIM_W-1:0] zql_cyc_r;
+  logic [7:0]       cksre_cyc_r;
+  logic [7:0]       cksrx_cyc_r;
+  logic [TIM_W-1:0] tick_period_r;  // nCK between two ticks (one rank each)
+  logic [TIM_W-1:0] rfc_sel;
+  logic [1:0]       rate_shift;
+
+  always_comb begin : c_mode
+    unique case (i_cfg.fgr_mode)
+      FGR_2X: begin
+        rfc_sel    = i_cfg.rfc2;
+        rate_shift = 2'd1;
+      end
+      FGR_4X: begin
+        rfc_sel    = i_cfg.rfc4;
+        rate_shift = 2'd2;
+      end
+      default: begin
+        rfc_sel    = i_tim.rfc;
+        rate_shift = 2'd0;
+      end
+    endcase
+  end
+
+  logic [TIM_W-1:0] cksre_c;
+  logic [TIM_W-1:0] cksrx_c;
+
+  assign cksre_c = to_cyc(i_tim.cksre);
+  assign cksrx_c = to_cyc(i_tim.cksrx);
+
+  always_ff @(posedge i_clk) begin
+    rfc_r         <= rfc_sel;
+    rfc_cyc_r     <= to_cyc(rfc_r);
+    zq_cyc_r      <= to_cyc(i_tim.zqcs);
+    zql_cyc_r     <= to_cyc(i_tim.zqcl);
+    cksre_cyc_r   <= (cksre_c > TIM_W'(255)) ? 8'd255 : cksre_c[7:0];
+    cksrx_cyc_r   <= (cksrx_c > TIM_W'(255)) ? 8'd255 : cksrx_c[7:0];
+    tick_period_r <= i_tim.refi >> (int'(rate_shift) + int'(i_cfg.temp_2x) + NR_SHIFT);
+  end
+
+  assign o_rfc = rfc_r;
+
+  // ---------------------------------------------------------------------------------------------
+  // Refresh ticks (staggered over the ranks) and the ZQ timer
+  // ---------------------------------------------------------------------------------------------
+  logic [TIM_W-1:0] tick_cnt_r;
+  logic [NRW-1:0]   tick_rank_r;
+  logic             tick_r;
+  logic [NRW-1:0]   tick_rank_q_r;  // the rank of tick_r
+  logic [31:0]      zq_cnt_r;
+  logic             zq_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_cnt_r    <= '0;
+      tick_rank_r   <= '0;
+      tick_r        <= 1'b0;
+      tick_rank_q_r <= '0;
+    end else begin
+      tick_r <= 1'b0;
+      if (!i_cfg.ref_en) begin
+        tick_cnt_r <= tick_period_r;
+      end else if (tick_cnt_r <= CYC_NCK) begin
+        // Keep the remainder, so that the average interval is exact.
+        tick_cnt_r    <= tick_cnt_r + tick_period_r - CYC_NCK;
+        tick_r        <= 1'b1;
+        tick_rank_q_r <= tick_rank_r;
+        tick_rank_r   <= (tick_rank_r == NRW'(NR - 1)) ? '0 : tick_rank_r + 1'b1;
+      end else begin
+        tick_cnt_r <= tick_cnt_r - CYC_NCK;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zq_cnt_r <= '0;
+      zq_due_r <= 1'b0;
+    end else begin
+      zq_due_r <= 1'b0;
+      if (!i_cfg.zq_en || (i_cfg.zq_interval == '0)) begin
+        zq_cnt_r <= '0;
+      end else if (zq_cnt_r >= i_cfg.zq_interval - 1) begin
+        zq_cnt_r <= '0;
+        zq_due_r <= 1'b1;
+      end else begin
+        zq_cnt_r <= zq_cnt_r + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Rank occupancy and drain state (registered)
+  // ---------------------------------------------------------------------------------------------
+  logic [NR-1:0] occ;
+  logic [NR-1:0] occ_r;
+  logic          drained_r;
+
+  always_comb begin : c_occ
+    occ = '0;
+    for (int r = 0; r < NR; r++) begin
+      for (int i = 0; i < CFG.RDQ_DEPTH; i++) begin
+        occ[r] |= i_rq_valid[i] && ((NR == 1) || (i_rq_addr[i].rank == RANK_W'(r)));
+      end
+      for (int i = 0; i < CFG.WRQ_DEPTH; i++) begin
+        occ[r] |= i_wq_valid[i] && ((NR == 1) || (i_wq_addr[i].rank == RANK_W'(r)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_r     <= '0;
+      drained_r <= 1'b0;
+    end else begin
+      occ_r     <= occ;
+      drained_r <= (i_rq_valid == '0) && (i_wq_valid == '0) && (i_port_busy == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Ranks
+  // ---------------------------------------------------------------------------------------------
+  logic [NR-1:0]         rank_req;
+  cmd_e [NR-1:0]         rank_cmd;
+  logic [NR-1:0]         rank_urgent;
+  logic [NR-1:0]         rank_ack;
+  logic [NR-1:0]         rank_lp;
+  logic [NR-1:0]         rank_sr;
+  logic [NR-1:0]         rank_wake;
+  logic [NR-1:0]         rank_closed;
+  logic [NR-1:0][31:0]   rank_state;
+  logic [NR-1:0][23:0]   rank_idle;
+  logic [NR-1:0][31:0]   rank_ref_cnt;
+  logic [NR-1:0][15:0]   rank_busy;
+  logic [NR-1:0][15:0]   rank_sr_cnt;
+  logic [NR-1:0]         sw_ref;
+  logic [NR-1:0]         sw_zq;
+  logic                  sw_sr_req;
+  logic                  lp_exit_ok;
+  logic                  q_close;
+  logic                  q_sr;
+
+  for (genvar r = 0; r < NR; r++) begin : g_rank
+    ard_refresh_rank u_rank (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cfg       (i_cfg),
+      .i_rank_en   (i_rank_en[r]),
+      .i_rfc_cyc   (rfc_cyc_r),
+      .i_zq_cyc    (zq_cyc_r),
+      .i_zql_cyc   (zql_cyc_r),
+      .i_tick      (tick_r && (tick_rank_q_r == NRW'(r))),
+      .i_zq_due    (zq_due_r),
+      .i_sw_ref    (sw_ref[r]),
+      .i_sw_zq     (sw_zq[r]),
+      .i_occupied  (occ_r[r]),
+      .i_sr_hold   (sw_sr_req),
+      .i_q_close   (q_close),
+      .i_q_sr      (q_sr),
+      .i_exit_ok   (lp_exit_ok),
+      .o_req       (rank_req[r]),
+      .o_cmd       (rank_cmd[r]),
+      .o_urgent    (rank_urgent[r]),
+      .i_ack       (rank_ack[r]),
+      .o_lp        (rank_lp[r]),
+      .o_sr        (rank_sr[r]),
+      .o_wake      (rank_wake[r]),
+      .o_closed    (rank_closed[r]),
+      .o_cke       (o_cke[r]),
+      .o_state_reg (rank_state[r]),
+      .o_idle_cnt  (rank_idle[r]),
+      .o_ref_cnt   (rank_ref_cnt[r]),
+      .o_busy_cnt  (rank_busy[r]),
+      .o_sr_cnt    (rank_sr_cnt[r])
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // One request at a time to the scheduler: urgent ranks first, then the lowest rank. The
+  // request is loaded one cycle after the previous acknowledge at the earliest, so valid is
+  // low in the cycle after an acknowledge.
+  // ---------------------------------------------------------------------------------------------
+  logic           mnt_valid_r;
+  logic [NRW-1:0] mnt_rank_r;
+  cmd_e           mnt_cmd_r;
+  logic           pick_found;
+  logic [NRW-1:0] pick_rank;
+
+  always_comb begin : c_pick
+    pick_found = 1'b0;
+    pick_rank  = '0;
+    for (int r = NR - 1; r >= 0; r--) begin
+      if (rank_req[r]) begin
+        pick_found = 1'b1;
+        pick_rank  = NRW'(r);
+      end
+    end
+    for (int r = NR - 1; r >= 0; r--) begin
+      if (rank_req[r] && rank_urgent[r]) begin
+        pick_rank = NRW'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mnt_valid_r <= 1'b0;
+      mnt_rank_r  <= '0;
+      mnt_cmd_r   <= CMD_NOP;
+    end else if (mnt_valid_r) begin
+      mnt_valid_r <= !i_mnt_ack;
+    end else if (pick_found) begin
+      mnt_valid_r <= 1'b1;
+      mnt_rank_r  <= pick_rank;
+      mnt_cmd_r   <= rank_cmd[pick_rank];
+    end
+  end
+
+  always_comb begin : c_mnt_out
+    o_mnt_valid      = mnt_valid_r;
+    o_mnt_cmd        = '0;
+    o_mnt_cmd.valid  = mnt_valid_r;
+    o_mnt_cmd.cmd    = mnt_cmd_r;
+    o_mnt_cmd.rank   = RANK_W'(mnt_rank_r);
+    o_mnt_urgent     = mnt_valid_r && rank_urgent[mnt_rank_r];
+    for (int r = 0; r < NR; r++) begin
+      rank_ack[r] = i_mnt_ack && mnt_valid_r && (mnt_rank_r == NRW'(r));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // DFI low-power handshake and quiesce
+  // ---------------------------------------------------------------------------------------------
+  logic          lp_req;
+  logic          lp_tmo;
+  ref_lp_state_e lp_state;
+  logic [15:0]   lp_timer;
+  logic [7:0]    clk_timer;
+  logic          q_tmo;
+  ref_q_state_e  q_state;
+  logic [31:0]   q_timer;
+
+  ard_refresh_lp u_lp (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (i_cfg),
+    .i_cksre_cyc   (cksre_cyc_r),
+    .i_cksrx_cyc   (cksrx_cyc_r),
+    .i_all_lp      (&rank_lp),
+    .i_all_sr      (&rank_sr),
+    .i_wake        (|rank_wake),
+    .o_exit_ok     (lp_exit_ok),
+    .o_lp_req      (lp_req),
+    .o_lp_wakeup   (o_dfi_lp_wakeup),
+    .i_lp_ack      (i_dfi_lp_ack),
+    .o_clk_disable (o_dfi_dram_clk_disable),
+    .o_tmo         (lp_tmo),
+    .o_state       (lp_state),
+    .o_lp_timer    (lp_timer),
+    .o_clk_timer   (clk_timer)
+  );
+
+  assign o_dfi_lp_ctrl_req = lp_req;
+  assign o_dfi_lp_data_req = lp_req;
+
+  ard_refresh_quiesce u_quiesce (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_quiesce_sr  (i_cfg.quiesce_sr),
+    .i_tmo         (i_cfg.quiesce_tmo),
+    .i_quiesce_req (i_quiesce_req),
+    .o_quiesce_ack (o_quiesce_ack),
+    .o_port_gate   (o_port_gate),
+    .i_ports_quiet (&i_port_quiet),
+    .i_ports_open  (i_port_quiet == '0),
+    .i_drained     (drained_r),
+    .o_close       (q_close),
+    .o_sr          (q_sr),
+    .i_closed      (&rank_closed),
+    .o_tmo         (q_tmo),
+    .o_state       (q_state),
+    .o_timer       (q_timer)
+  );
+
+  assign o_fault_tmo_lp      = lp_tmo;
+  assign o_fault_tmo_quiesce = q_tmo;
+
+  // ---------------------------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------------------------
+  reg_data_t status;
+  reg_data_t tick_reg;
+  reg_data_t lp_timer_reg;
+
+  always_comb begin : c_status
+    status = '0;
+    status[REF_ST_Q_STATE_LSB+:3]  = q_state;
+    status[REF_ST_Q_ACK_BIT]       = o_quiesce_ack;
+    status[REF_ST_LP_STATE_LSB+:3] = lp_state;
+    status[REF_ST_LP_REQ_BIT]      = lp_req;
+    status[REF_ST_LP_ACK_BIT]      = i_dfi_lp_ack;
+    status[REF_ST_CLK_DIS_BIT]     = o_dfi_dram_clk_disable;
+    status[REF_ST_PORT_GATE_BIT]   = o_port_gate;
+    status[REF_ST_PORTS_QUIET_BIT] = &i_port_quiet;
+    for (int r = 0; r < NR; r++) begin
+      status[REF_ST_PD_LSB+r]      = (rank_state[r][REF_RS_PWR_LSB+:2] == PWR_PD);
+      status[REF_ST_SR_LSB+r]      = (rank_state[r][REF_RS_PWR_LSB+:2] == PWR_SR);
+      status[REF_ST_CKE_LOW_LSB+r] = !o_cke[r];
+      status[REF_ST_OCC_LSB+r]     = occ_r[r];
+    end
+    tick_reg                       = '0;
+    tick_reg[TIM_W-1:0]            = tick_cnt_r;
+    tick_reg[16+:NRW]              = tick_rank_r;
+    lp_timer_reg                   = {8'd0, clk_timer, lp_timer};
+  end
+
+  ard_refresh_regs #(
+    .NR(NR)
+  ) u_regs (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_reg_wr_valid (i_reg_wr_valid),
+    .i_reg_wr_addr  (i_reg_wr_addr),
+    .i_reg_wr_data  (i_reg_wr_data),
+    .i_reg_wr_strb  (i_reg_wr_strb),
+    .i_ureg_addr    (i_ureg_addr),
+    .o_reg_rdata    (o_reg_rdata),
+    .o_sw_ref       (sw_ref),
+    .o_sw_zq        (sw_zq),
+    .o_sr_req       (sw_sr_req),
+    .i_flt_lp_tmo   (lp_tmo),
+    .i_flt_q_tmo    (q_tmo),
+    .i_status       (status),
+    .i_tick         (tick_reg),
+    .i_zq_timer     (zq_cnt_r),
+    .i_lp_timer     (lp_timer_reg),
+    .i_q_timer      (q_timer),
+    .i_rank_state   (rank_state),
+    .i_rank_idle    (rank_idle),
+    .i_rank_ref_cnt (rank_ref_cnt),
+    .i_rank_busy    (rank_busy),
+    .i_rank_sr_cnt  (rank_sr_cnt)
+  );
+
+`ifndef SYNTHESIS
+  // Requester protocol of the scheduler's maintenance port.
+  a_mnt_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_mnt_valid && !i_mnt_ack) |=> (o_mnt_valid && $stable(
+      o_mnt_cmd
+  )));
+  a_mnt_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mnt_ack |=> !o_mnt_valid);
+  a_mnt_ack_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mnt_ack |-> o_mnt_valid);
+  // The held request belongs to a rank that still holds it.
+  a_mnt_rank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_valid |-> rank_req[mnt_rank_r]);
+  a_ack_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rank_ack));
+`endif
+
+endmodule
