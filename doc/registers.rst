@@ -557,8 +557,13 @@ ECC, refresh, injection (ecc, refr, inject)
    * - 0x400
      - REF_CTRL
      - RW
-     - 0x00000881
-     - [0] refresh enabled, [7:4] postponed refreshes (max 8), [11:8] pulled-in refreshes
+     - 0x00030881
+     - [0] refresh enabled, [7:4] postponed refreshes (max 8), [11:8] pulled-in refreshes (max
+       8), [13:12] fine-granularity refresh mode (0: 1x, 1: 2x, 2: 4x; 3 acts as 1x; must match
+       the devices' MR3), [14] high temperature (twice the refresh rate), [16] periodic ZQCS,
+       [17] ZQCL after a self-refresh exit (0: ZQCS), [18] DRAM clock disable in self-refresh,
+       [20] DFI low-power handshake in power-down, [21] in self-refresh, [24] quiesce ends in
+       self-refresh
    * - 0x404
      - REF_ZQ_INTERVAL
      - RW
@@ -574,6 +579,22 @@ ECC, refresh, injection (ecc, refr, inject)
      - RW
      - 0x00000000
      - [23:0] idle cycles before self-refresh (0: off)
+   * - 0x410
+     - REF_RFC
+     - RW
+     - 0x010001A0
+     - [15:0] tRFC2 (nCK, 2x mode), [31:16] tRFC4 (nCK, 4x mode); 1x uses TIM_RFC
+   * - 0x414
+     - REF_LP
+     - RW
+     - 0x01000082
+     - [3:0] dfi_lp_wakeup in power-down, [7:4] in self-refresh, [31:16] cycles allowed from
+       dfi_lp_ctrl_req to dfi_lp_ack (0: no check; past it: fault, request withdrawn)
+   * - 0x418
+     - REF_QUIESCE_TMO
+     - RW
+     - 0x00061A80
+     - [31:0] cycles allowed from quiesce request to acknowledge (0: no check; past it: fault)
    * - 0x440
      - INJ_CTRL
      - RW
@@ -582,8 +603,98 @@ ECC, refresh, injection (ecc, refr, inject)
 
 Injection kinds (INJ_CTRL[7:4]) are defined by the units that inject: write data symbol of a
 pin (0), of a device (1), folded address (2), CA parity (3), write CRC (4), write-buffer bit
-(5), port parity (6), monitor rule (7), timing-copy parity (8). The refresh manager and the
-injection points are not yet built; the fields are stored and drive ``o_cfg``.
+(5), port parity (6), monitor rule (7), timing-copy parity (8). The injection points are
+not yet built; the fields are stored and drive ``o_cfg``.
+
+Refresh and power manager (ard_refresh)
+=======================================
+
+Registers owned by ``ard_refresh`` (``rtl/refresh/ard_refresh_regs_pkg.sv``, see
+``doc/units/refresh.rst``). Counters and states change on their own; every one resets to 0.
+Ranks beyond the configuration read 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x600
+     - REF_STATUS
+     - RO
+     - 0x00000000
+     - [2:0] quiesce state (0 idle, 1 gate, 2 drain, 3 close, 4 done, 5 release), [3]
+       quiesce ack, [6:4] low-power state (0 idle, 1 entry, 2 request, 3 acknowledged, 4
+       withdrawn, 5 hold, 6 clock on), [8] dfi_lp_*_req, [9] dfi_lp_ack, [10]
+       dfi_dram_clk_disable, [11] ports told to stop, [12] every port stopped, [19:16] rank in
+       power-down, [23:20] rank in self-refresh, [27:24] CKE held low by the unit, [31:28] rank
+       has queue entries
+   * - 0x604
+     - REF_CMD
+     - WO
+     - 0x00000000
+     - write 1: [3:0] one REF on rank r (waits while 8 are pulled in), [11:8] one ZQCS on
+       rank r
+   * - 0x608
+     - REF_PWR_CTRL
+     - RW
+     - 0x00000000
+     - [0] self-refresh request: every rank enters self-refresh once it has no queue entries
+       and stays there until the bit is cleared (requests to it wait)
+   * - 0x60C
+     - REF_FAULT
+     - W1C
+     - 0x00000000
+     - [0] no dfi_lp_ack within REF_LP[31:16], [1] quiesce not reached within
+       REF_QUIESCE_TMO (sticky)
+   * - 0x610
+     - REF_TICK
+     - RO
+     - 0x00000000
+     - [15:0] nCK to the next refresh tick, [17:16] rank of the next tick
+   * - 0x614
+     - REF_ZQ_TIMER
+     - RO
+     - 0x00000000
+     - [31:0] cycles since the last periodic ZQCS tick
+   * - 0x618
+     - REF_LP_TIMER
+     - RO
+     - 0x00000000
+     - [15:0] cycles waiting for dfi_lp_ack, [23:16] tCKSRE / tCKSRX cycles left
+   * - 0x61C
+     - REF_Q_TIMER
+     - RO
+     - 0x00000000
+     - [31:0] cycles since the quiesce request
+   * - 0x620 + 16r
+     - REF_RANKr_STATE
+     - RO
+     - 0x00000000
+     - [1:0] power state (0 active, 1 power-down, 2 self-refresh), [3] command requested,
+       [7:4] requested command (ard_pkg::cmd_e), [12:8] refresh debt (two's complement:
+       positive = postponed, negative = pulled in), [19:16] refresh intervals since the last
+       REF, [20] urgent, [21] ZQCS pending, [22] ZQ after self-refresh exit pending, [23]
+       software REF pending, [24] closed for the quiesce
+   * - 0x624 + 16r
+     - REF_RANKr_IDLE
+     - RO
+     - 0x00000000
+     - [23:0] cycles without queue entries (saturating)
+   * - 0x628 + 16r
+     - REF_RANKr_REF_CNT
+     - RO
+     - 0x00000000
+     - [31:0] REF commands issued
+   * - 0x62C + 16r
+     - REF_RANKr_BUSY
+     - RO
+     - 0x00000000
+     - [15:0] cycles of tRFC / tZQ left (non-urgent requests wait for 0), [31:16] self-refresh
+       entries
 
 Registers of units not yet built
 ================================

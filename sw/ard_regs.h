@@ -209,6 +209,67 @@
 #define ARD_REG_REF_ZQ_INTERVAL         0x404u
 #define ARD_REG_REF_PD_IDLE             0x408u
 #define ARD_REG_REF_SR_IDLE             0x40Cu
+#define ARD_REF_CTRL_FGR_MASK           0x00003000u
+#define ARD_REF_CTRL_FGR_SHIFT          12u
+#define ARD_REF_CTRL_FGR_1X             0u
+#define ARD_REF_CTRL_FGR_2X             1u
+#define ARD_REF_CTRL_FGR_4X             2u
+#define ARD_REF_CTRL_TEMP_2X            (1u << 14)
+#define ARD_REF_CTRL_ZQ_EN              (1u << 16)
+#define ARD_REF_CTRL_ZQ_SRX_LONG        (1u << 17)
+#define ARD_REF_CTRL_SR_CLK_DIS         (1u << 18)
+#define ARD_REF_CTRL_LP_PD_EN           (1u << 20)
+#define ARD_REF_CTRL_LP_SR_EN           (1u << 21)
+#define ARD_REF_CTRL_QUIESCE_SR         (1u << 24)
+#define ARD_REG_REF_RFC                 0x410u  /* [15:0] tRFC2, [31:16] tRFC4 (nCK) */
+#define ARD_REG_REF_LP                  0x414u
+#define ARD_REF_LP_WAKEUP_PD_MASK       0x0000000Fu
+#define ARD_REF_LP_WAKEUP_SR_MASK       0x000000F0u
+#define ARD_REF_LP_WAKEUP_SR_SHIFT      4u
+#define ARD_REF_LP_TMO_MASK             0xFFFF0000u
+#define ARD_REF_LP_TMO_SHIFT            16u
+#define ARD_REG_REF_QUIESCE_TMO         0x418u
+
+/* Refresh and power manager: status, commands and counters */
+#define ARD_REG_REF_STATUS              0x600u
+#define ARD_REF_STATUS_Q_STATE_MASK     0x00000007u
+#define ARD_REF_STATUS_Q_ACK            (1u << 3)
+#define ARD_REF_STATUS_LP_STATE_MASK    0x00000070u
+#define ARD_REF_STATUS_LP_STATE_SHIFT   4u
+#define ARD_REF_STATUS_LP_REQ           (1u << 8)
+#define ARD_REF_STATUS_LP_ACK           (1u << 9)
+#define ARD_REF_STATUS_CLK_DIS          (1u << 10)
+#define ARD_REF_STATUS_PORT_GATE        (1u << 11)
+#define ARD_REF_STATUS_PORTS_QUIET      (1u << 12)
+#define ARD_REF_STATUS_PD_SHIFT         16u
+#define ARD_REF_STATUS_SR_SHIFT         20u
+#define ARD_REF_STATUS_CKE_LOW_SHIFT    24u
+#define ARD_REF_STATUS_OCC_SHIFT        28u
+#define ARD_REG_REF_CMD                 0x604u
+#define ARD_REF_CMD_REF(r)              (1u << (r))
+#define ARD_REF_CMD_ZQCS(r)             (1u << (8u + (r)))
+#define ARD_REG_REF_PWR_CTRL            0x608u
+#define ARD_REF_PWR_CTRL_SR_REQ         (1u << 0)
+#define ARD_REG_REF_FAULT               0x60Cu
+#define ARD_REF_FAULT_LP_TMO            (1u << 0)
+#define ARD_REF_FAULT_Q_TMO             (1u << 1)
+#define ARD_REG_REF_TICK                0x610u
+#define ARD_REG_REF_ZQ_TIMER            0x614u
+#define ARD_REG_REF_LP_TIMER            0x618u
+#define ARD_REG_REF_Q_TIMER             0x61Cu
+#define ARD_REG_REF_RANK_STATE(r)       (0x620u + 16u * (r))
+#define ARD_REG_REF_RANK_IDLE(r)        (0x624u + 16u * (r))
+#define ARD_REG_REF_RANK_REF_CNT(r)     (0x628u + 16u * (r))
+#define ARD_REG_REF_RANK_BUSY(r)        (0x62Cu + 16u * (r))
+#define ARD_REF_RANK_PWR_MASK           0x00000003u
+#define ARD_REF_RANK_REQ                (1u << 3)
+#define ARD_REF_RANK_CMD_MASK           0x000000F0u
+#define ARD_REF_RANK_CMD_SHIFT          4u
+#define ARD_REF_RANK_DEBT_MASK          0x00001F00u  /* two's complement, 5 bits */
+#define ARD_REF_RANK_DEBT_SHIFT         8u
+#define ARD_REF_RANK_GAP_MASK           0x000F0000u
+#define ARD_REF_RANK_GAP_SHIFT          16u
+#define ARD_REF_RANK_URGENT             (1u << 20)
 
 /* Diagnostic error injection */
 #define ARD_REG_INJ_CTRL                0x440u

@@ -1,0 +1,213 @@
+===========================
+Refresh and power manager
+===========================
+
+``ard_refresh`` (``rtl/refresh``) refreshes every rank with postponement and pull-in, issues
+the periodic ZQCS, puts idle ranks in precharge power-down and self-refresh, runs the DFI
+low-power handshake and the DRAM clock disable, and runs the controller's quiesce handshake.
+It issues its commands through the scheduler's maintenance requester ``MNT_REFRESH``.
+
+Files: ``ard_refresh`` (tick counter, ZQ timer, occupancy, request to the scheduler, tRFC of
+the mode), ``ard_refresh_rank`` (one rank: debt, ZQ, idle timer, power state, next command),
+``ard_refresh_lp`` (DFI low-power handshake, clock disable), ``ard_refresh_quiesce`` (quiesce
+handshake), ``ard_refresh_regs`` (unit registers), ``ard_refresh_regs_pkg`` (addresses,
+fields, encodings); ``rtl/port/ard_port_quiesce`` (gating of one AXI port in its own clock
+domain).
+
+Interfaces
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - port
+     - dir
+     - meaning
+   * - ``i_cfg``
+     - in
+     - ``ref_cfg_t`` (REF_CTRL .. REF_QUIESCE_TMO)
+   * - ``i_tim``
+     - in
+     - tREFI, tRFC (1x), tZQCS, tZQCL, tCKSRE, tCKSRX
+   * - ``i_rank_en``
+     - in
+     - populated ranks (an unpopulated rank counts as idle and in self-refresh and never requests)
+   * - ``i_rq_valid``, ``i_rq_addr``
+     - in
+     - read-queue entries (valid, line address)
+   * - ``i_wq_valid``, ``i_wq_addr``
+     - in
+     - write-queue entries (posted writes until retired)
+   * - ``i_port_busy``
+     - in
+     - per port: a transaction outstanding (controller domain)
+   * - ``i_port_quiet``
+     - in
+     - per port: every AXI channel closed (synchronized)
+   * - ``o_port_gate``
+     - out
+     - quiesce: ports stop taking requests
+   * - ``o_mnt_*``, ``i_mnt_ack``
+     - both
+     - maintenance requester MNT_REFRESH (valid, ``row_cmd_t``, urgent, ack)
+   * - ``o_cke``
+     - out
+     - per rank CKE level (``refresh_cke`` in ``ard_ddrc``)
+   * - ``o_rfc``
+     - out
+     - tRFC of the programmed refresh mode, to the timing engine
+   * - ``o_dfi_lp_*``, ``i_dfi_lp_ack``
+     - both
+     - DFI low-power control and data request, wakeup, acknowledge
+   * - ``o_dfi_dram_clk_disable``
+     - out
+     - DRAM clock stopped (every rank in self-refresh)
+   * - ``i_quiesce_req``, ``o_quiesce_ack``
+     - both
+     - quiesce handshake (controller clock domain)
+   * - ``o_fault_tmo_lp``
+     - out
+     - pulse: no dfi_lp_ack within the programmed time
+   * - ``o_fault_tmo_quiesce``
+     - out
+     - pulse: quiesce not reached within the programmed time
+   * - register stream, ``i_ureg_addr``
+     - both
+     - unit registers 0x600-0x65C (``doc/registers.rst``)
+
+Refresh
+=======
+
+* **Ticks.** One counter in nCK, decremented by 4 per cycle and reloaded with the remainder
+  kept, gives a tick every tREFI / NR of the mode (tREFI, tREFI/2 in 2x, tREFI/4 in 4x
+  fine-granularity refresh, halved again with REF_CTRL.temp_2x). Ticks go to the ranks in
+  turn, so each rank gets one per tREFI of the mode and the refreshes of different ranks are
+  a quarter (two ranks: half) of the interval apart.
+* **Debt.** Per rank a signed count: +1 per tick, -1 per REF issued, kept in -8..+8 (DDR4: at
+  most 8 postponed, at most 8 pulled in). A second count holds the ticks since the last REF.
+* **When a REF is asked for.** Urgent when the debt reaches the postponement limit
+  (REF_CTRL[7:4], at most 8) or 8 ticks have passed since the last REF (DDR4 allows at most
+  9 x tREFI between two REFs, also when pulled-in REFs are used up). Otherwise only while the
+  rank has no queue entries: postponed REFs are paid and up to the pull-in limit
+  (REF_CTRL[11:8]) are pulled in. A busy rank therefore postpones up to the limit.
+* **Urgent request.** ``o_mnt_urgent``: the scheduler closes the rank's banks (drain PREA),
+  and issues no ACT and no column command to the rank until the REF is issued.
+* **Non-urgent requests** wait until the rank's own tRFC (or tZQ) since its last REF (ZQ) has
+  passed (per-rank busy counter), so that a chain of pulled-in REFs on one rank does not hold
+  the single maintenance requester while the other ranks wait. The scheduler still blocks
+  ACTs to the rank while its request is selected.
+* **Fine granularity.** The 2x and 4x modes take tRFC2 / tRFC4 from REF_RFC; ``ard_ddrc``
+  hands the mode's tRFC to the timing engine in place of TIM_RFC. The devices' MR3 must be
+  programmed to the same mode (initialization sequence); the postponement and pull-in limits
+  stay in REF commands of the mode and at most 8.
+* **Software REF** (REF_CMD[3:0]) is one more REF of the rank, counted in the debt; it waits
+  while 8 are pulled in.
+
+ZQ calibration
+==============
+
+A cycle counter gives a ZQCS to every rank each REF_ZQ_INTERVAL cycles (REF_CTRL.zq_en);
+REF_CMD[11:8] asks for one per rank. After every self-refresh exit the rank issues a ZQCL
+(REF_CTRL.zq_srx_long, else ZQCS) after its postponed REFs.
+
+Power-down and self-refresh
+===========================
+
+Per rank an idle counter counts the cycles without queue entries. The occupancy is an OR
+over the read and write queues' valid entries of the rank, registered; a posted write counts
+until the write queue retires it (after its data left), a read until its data returned.
+
+* **Precharge power-down**: PDE after REF_PD_IDLE idle cycles (0: off), once the idle REFs
+  (pull-in) are done; the scheduler precharges open banks first. In power-down the postponed
+  REFs wait. Exit (PDX) on a queue entry, an urgent REF, a ZQ, a software request or a
+  self-refresh entry; the timing engine keeps tCKE, tXP and tRFC.
+* **Self-refresh**: SRE after REF_SR_IDLE idle cycles (0: off), on REF_PWR_CTRL.sr_req, or
+  at the end of a quiesce with REF_CTRL.quiesce_sr (a rank in power-down leaves it first).
+  The debt and the interval count stand still in self-refresh, so the postponed REFs before
+  entry and after exit stay within 8 together; after SRX the postponed REFs are paid first,
+  then the ZQ. Exit on a queue entry (an entry by the idle timer), or when the software or
+  quiesce request is withdrawn (requests to the rank wait meanwhile). tXS before the first
+  command is kept by the timing engine.
+* **tXSDLL.** The timing engine has no tXSDLL. After SRX the rank asks for its postponed REFs
+  and a ZQCL before anything else, and asks while the scheduler blocks the rank's ACTs, so the
+  first read comes no earlier than tXS + tZQCL after SRX (576 + 512 nCK in the test plan's
+  set, above tXSDLL = 1024 nCK of DDR4-3200). Software that shortens tZQCL or selects ZQCS
+  after exit must keep tXS + tZQ at or above tXSDLL.
+* **CKE.** The DFI command stage moves CKE on the phase of PDE/SRE/PDX/SRX; ``o_cke`` holds it
+  low from the cycle after the entry until the exit is requested. ``ard_ddrc`` passes
+  ``cke = refresh_cke``; the initialization sequencer's CKE will be ANDed there.
+
+DFI low-power handshake and clock disable
+=========================================
+
+When every populated rank is in power-down or self-refresh and none wants to wake:
+self-refresh on every rank with REF_CTRL.sr_clk_dis waits tCKSRE and raises
+``dfi_dram_clk_disable``; then, if REF_CTRL enables it for the state (lp_pd_en, lp_sr_en),
+``dfi_lp_ctrl_req`` and ``dfi_lp_data_req`` rise with ``dfi_lp_wakeup`` from REF_LP (the
+self-refresh value when every rank self-refreshes, else the power-down value). A wake-up
+need withdraws the request, also before the ack; the exit waits until ``dfi_lp_ack`` is low,
+starts the clock, waits tCKSRX and only then lets the ranks issue PDX / SRX. No ack within
+REF_LP[31:16] cycles sets REF_FAULT[0], pulses ``refresh_fault_tmo_lp`` and withdraws the
+request; the ranks stay in low power without the handshake until they wake.
+
+Quiesce
+=======
+
+``i_quiesce_req`` (controller clock domain, four-phase with ``o_quiesce_ack``):
+
+1. ``o_port_gate``: each port (``ard_port_quiesce``, in its own clock domain through
+   ``ard_sync``) drops AWREADY and ARREADY at once, and WREADY at the next write-burst
+   boundary at which every accepted AW has its WLAST; it answers through ``ard_sync``.
+2. Drain: read and write queues empty (posted writes written and retired) and every port
+   idle, for 8 cycles in a row (a request taken just before the gate may still cross a port
+   FIFO).
+3. Close: every rank issues PREA (a rank in power-down or self-refresh is closed), or SRE
+   with REF_CTRL.quiesce_sr. Refresh goes on meanwhile.
+4. ``o_quiesce_ack`` high. Release (request low, also before the ack): the ranks may leave
+   self-refresh, the ports reopen, the ack falls when every port has resumed.
+
+Not reaching the ack within REF_QUIESCE_TMO cycles sets REF_FAULT[1] and pulses
+``refresh_fault_tmo_quiesce`` once; the sequence keeps waiting. Scrub reads (not yet built)
+must also stop while the ports are gated.
+
+Registers
+=========
+
+Settings: REF_CTRL, REF_ZQ_INTERVAL, REF_PD_IDLE, REF_SR_IDLE, REF_RFC, REF_LP,
+REF_QUIESCE_TMO (configuration registers). Unit registers 0x600-0x65C: state of the quiesce
+and low-power handshakes, per-rank power state, requested command, debt, intervals since the
+last REF, pending ZQ and software REF, idle counter, REF count, busy counter, self-refresh
+entries, the tick counter, the ZQ timer, the handshake timers, REF_CMD and REF_PWR_CTRL
+(``doc/registers.rst``).
+
+Interplay with other units
+==========================
+
+* The ALERT_n recovery re-issues the REF and MRS commands of an alert window itself; this
+  unit counted them when they were first acknowledged.
+* The initialization sequencer uses ``MNT_DFI_SEQ`` and drives CKE low during power-up (ANDed
+  with ``refresh_cke``).
+* The command integrity monitor keeps its own copy of the timing registers; in 2x / 4x mode it
+  needs tRFC2 / tRFC4 from REF_RFC as well.
+
+Verification
+============
+
+``dv/tests/ard_test_refresh.svh`` (both configurations): random traffic on rank 0 with the
+other ranks idle (REF count of every rank within 9 of the elapsed intervals, a postponed REF
+on the busy rank, 8 pulled-in REFs on each idle rank in the first interval, no gap above
+9 x tREFI), idle power-down with the DFI low-power handshake and exit by traffic, self-refresh
+on the idle timer with the DRAM clock disabled and the handshake acknowledged, exit by
+traffic with a ZQ after every exit, software ZQCS, and the unit's REF counters against the
+REFs decoded from the DFI. The device model checks tRFC, tXP, tXS, tCKE, tCKESR, the
+power-down entry rules and the 9 x tREFI refresh bound; the scoreboard checks every read.
+
+Not tested at the top level: the quiesce handshake (the testbench ties ``i_quiesce_req``
+low), the fine-granularity 2x / 4x modes (the device model runs in 1x), the high-temperature
+rate, the handshake timeouts and the software self-refresh request.
+
+Synthesis
+=========
+
+See ``doc/units/synthesis.rst``.
