@@ -1,8 +1,8 @@
 // ard_test_refresh: refresh and power manager at the top level. Phases: (1) random traffic on
-// rank 0 while the other ranks idle: refresh of the busy rank postponed (a gap between two
-// REFs beyond 1.5 tREFI) and of the idle ranks pulled in (eight REFs within the first tREFI),
-// REF count of every rank within eight of the elapsed intervals, every REF interval at most
-// 9 x tREFI; (2) idle precharge power-down with the DFI low-power handshake (CKE low, request
+// rank 0 while the other ranks idle, 4 postponed and none pulled in: refresh of the busy rank
+// postponed (a gap between two REFs beyond 1.5 tREFI, none beyond 5 tREFI), REF count of every
+// rank within 9 of the elapsed intervals; then idle with 8 pulled in: eight REFs or more on
+// every rank within one tREFI; (2) idle precharge power-down with the DFI low-power handshake (CKE low, request
 // acknowledged), then traffic to every rank (exit, data checked); (3) self-refresh on the idle
 // timer with DRAM clock disable and the handshake, then traffic (SRX, ZQCL after the exit,
 // data checked); (4) software ZQCS. Commands are decoded from the DFI by the test
@@ -18,6 +18,9 @@ class ard_test_refresh extends ard_test_base;
   localparam bit [11:0] A_REF_FAULT = 12'h60c;
   localparam bit [11:0] A_REF_RANK_BASE = 12'h620;
   localparam bit [31:0] REF_CTRL_BASE = 32'h0003_0881;  // reset value: 8 / 8, ZQ on
+  localparam bit [31:0] REF_CTRL_P4 = 32'h0003_0041;  // 4 postponed, none pulled in
+  localparam int unsigned PRELOAD_LINES = 512;
+  localparam bit [39:0] PRELOAD_SPAN = 40'(PRELOAD_LINES * LINE_BYTES) - 40'h200;
 
   // DFI observation (controller cycles)
   longint      cyc;
@@ -35,6 +38,7 @@ class ard_test_refresh extends ard_test_base;
   bit          lp_ack_prev;
   bit          clk_dis_prev;
   bit          observe_on;
+  bit [31:0]   ref_cnt0[NR];
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
     super.new(env_h, test_name, test_seed);
@@ -44,6 +48,14 @@ class ard_test_refresh extends ard_test_base;
   virtual function void configure();
     env.dcfg.check_refresh = 1'b1;
   endfunction
+
+  // Refresh off while the observation starts: the REF counters' start values are read with
+  // no REF in flight.
+  virtual task program_extra();
+    wr_reg(A_REF_CTRL, REF_CTRL_BASE & ~32'h1);
+    wait_cycles(400);
+    for (int r = 0; r < NR; r++) rd_reg(A_REF_RANK_BASE + 12'(16 * r) + 12'h8, ref_cnt0[r]);
+  endtask
 
   // AXI address of line offset `offs` of port p's region in rank r (the default map puts the
   // rank bits on top of the mapped window).
@@ -117,7 +129,8 @@ class ard_test_refresh extends ard_test_base;
               int unsigned rk;
               rk = (r < 0) ? $urandom_range(NR - 1) : r;
               t = rand_txn(pp, 1'b1, wr_pct, 7);
-              t.addr = rank_addr(rk, pp, t.addr - region_base(pp));
+              // Inside the preloaded lines (the span keeps 512-byte alignment for WRAP).
+              t.addr = rank_addr(rk, pp, (t.addr - region_base(pp)) % PRELOAD_SPAN);
               env.drv[pp].submit(t);
             end
           join_none
@@ -173,41 +186,49 @@ class ard_test_refresh extends ard_test_base;
     int unsigned lp0;
     refi_cyc = env.dcfg.refi / 4;
     for (int r = 0; r < NR; r++) begin
-      for (int p = 0; p < NP; p++) env.preload_range(rank_addr(r, p, 0), 512);
+      for (int p = 0; p < NP; p++) env.preload_range(rank_addr(r, p, 0), PRELOAD_LINES);
     end
     observe_on = 1'b1;
     fork
       observe();
     join_none
     // ----------------------------------------------------------------------------------------
-    // (1) Refresh under traffic on rank 0; the other ranks idle (pull-in). Power-down off.
+    // (1) Refresh under traffic on rank 0 with postponement up to 4 and no pull-in; the other
+    //     ranks idle. Power-down off.
     // ----------------------------------------------------------------------------------------
+    wr_reg(A_REF_CTRL, REF_CTRL_P4);
     t0 = cyc;
-    traffic(0, 250, 40);
+    traffic(0, 450, 40);
     t1 = cyc;
     $display("refresh test: phase 1 %0d cycles (%0d intervals)", t1 - t0, (t1 - t0) / refi_cyc);
-    if ((t1 - t0) < 3 * refi_cyc) fail("phase 1 shorter than three refresh intervals");
+    if ((t1 - t0) < 5 * refi_cyc) fail("phase 1 shorter than five refresh intervals");
     check_ref_counts("traffic", t0, t1, refi_cyc);
     if (NR > 1) begin
       if (max_gap(0, t0) <= (3 * refi_cyc) / 2) begin
         fail($sformatf("busy rank 0: no REF postponed (largest gap %0d cycles)", max_gap(0, t0)));
       end
-      for (int r = 1; r < NR; r++) begin
-        if (refs_in(r, t0, t0 + refi_cyc) < 8) begin
-          fail($sformatf(
-               "idle rank %0d: %0d REFs in the first interval, 8 pulled in expected",
-               r,
-               refs_in(
-                   r, t0, t0 + refi_cyc
-               )
-               ));
-        end
-      end
     end
     for (int r = 0; r < NR; r++) begin
-      if (max_gap(r, t0) > 9 * refi_cyc) fail($sformatf("rank %0d: REF gap > 9 x tREFI", r));
+      // Four postponed: at most five intervals, plus the drain of the busy rank.
+      if (max_gap(r, t0) > 5 * refi_cyc + 200) begin
+        fail($sformatf("rank %0d: REF gap %0d cycles with 4 postponed", r, max_gap(r, t0)));
+      end
     end
     env.drain(drain_cycles);
+    // Pull-in of 8 on idle ranks.
+    wr_reg(A_REF_CTRL, REF_CTRL_BASE);
+    t0 = cyc;
+    wait_cycles(refi_cyc);
+    for (int r = 0; r < NR; r++) begin
+      if (refs_in(r, t0, cyc) < 8) begin
+        fail($sformatf(
+             "idle rank %0d: %0d REFs in one interval, 8 pulled in expected", r, refs_in(r, t0, cyc)
+             ));
+      end
+    end
+    t1 = cyc;
+    wait_cycles(2 * refi_cyc);
+    check_ref_counts("idle", t1, cyc, refi_cyc);
     // ----------------------------------------------------------------------------------------
     // (2) Idle precharge power-down with the DFI low-power handshake, then traffic.
     // ----------------------------------------------------------------------------------------
@@ -278,8 +299,11 @@ class ard_test_refresh extends ard_test_base;
     wait_cycles(400);
     for (int r = 0; r < NR; r++) begin
       rd_reg(A_REF_RANK_BASE + 12'(16 * r) + 12'h8, d);
-      if (d != ref_cyc[r].size()) begin
-        fail($sformatf("rank %0d: REF_CNT %0d, %0d REFs on the DFI", r, d, ref_cyc[r].size()));
+      if (d - ref_cnt0[r] != ref_cyc[r].size()) begin
+        fail(
+            $sformatf(
+            "rank %0d: REF_CNT %0d - %0d, %0d REFs on the DFI", r, d, ref_cnt0[r], ref_cyc[r].size()
+            ));
       end
       $display("refresh test: rank %0d REF %0d PDE %0d SRE %0d exits %0d ZQCS %0d ZQCL %0d", r,
                ref_cyc[r].size(), n_pde[r], n_sre[r], n_exit[r], n_zqcs[r], n_zqcl[r]);

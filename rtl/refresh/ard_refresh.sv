@@ -9,7 +9,10 @@
 // (ard_refresh_lp); the quiesce handshake (ard_refresh_quiesce); the unit's registers
 // (ard_refresh_regs); the CKE level per rank and the tRFC of the refresh mode for the timing
 // engine.
-// Latency: a rank's request reaches o_mnt_valid one cycle after the rank raised it; the
+// Nothing is requested and no tick counts until i_dram_ready (DRAM initialized); it is expected
+// to rise once after reset.
+// Latency: a rank's request reaches o_mnt_valid one cycle after the rank raised it (a rank
+// may withdraw or change its request until it is picked); the
 // occupancy is one cycle behind the queues.
 // Handshakes: o_mnt_valid / o_mnt_cmd held until i_mnt_ack, low in the cycle after it; DFI
 // low-power request / acknowledge; quiesce request / acknowledge (four-phase).
@@ -29,6 +32,7 @@ module ard_refresh
   input  tim_cfg_t                             i_tim,
   // verilator lint_on UNUSEDSIGNAL
   input  logic [CFG.NUM_RANKS-1:0]             i_rank_en,
+  input  logic                                 i_dram_ready,    // DRAM initialized
   // Queue view
   input  logic [CFG.RDQ_DEPTH-1:0]             i_rq_valid,
   input  line_addr_t [CFG.RDQ_DEPTH-1:0]       i_rq_addr,
@@ -147,7 +151,7 @@ module ard_refresh
       tick_rank_q_r <= '0;
     end else begin
       tick_r <= 1'b0;
-      if (!i_cfg.ref_en) begin
+      if (!i_cfg.ref_en || !i_dram_ready) begin
         tick_cnt_r <= tick_period_r;
       end else if (tick_cnt_r <= CYC_NCK) begin
         // Keep the remainder, so that the average interval is exact.
@@ -167,7 +171,7 @@ module ard_refresh
       zq_due_r <= 1'b0;
     end else begin
       zq_due_r <= 1'b0;
-      if (!i_cfg.zq_en || (i_cfg.zq_interval == '0)) begin
+      if (!i_cfg.zq_en || (i_cfg.zq_interval == '0) || !i_dram_ready) begin
         zq_cnt_r <= '0;
       end else if (zq_cnt_r >= i_cfg.zq_interval - 1) begin
         zq_cnt_r <= '0;
@@ -214,6 +218,7 @@ module ard_refresh
   cmd_e [NR-1:0]         rank_cmd;
   logic [NR-1:0]         rank_urgent;
   logic [NR-1:0]         rank_ack;
+  logic [NR-1:0]         rank_hold;
   logic [NR-1:0]         rank_lp;
   logic [NR-1:0]         rank_sr;
   logic [NR-1:0]         rank_wake;
@@ -235,7 +240,7 @@ module ard_refresh
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cfg       (i_cfg),
-      .i_rank_en   (i_rank_en[r]),
+      .i_rank_en   (i_rank_en[r] && i_dram_ready),
       .i_rfc_cyc   (rfc_cyc_r),
       .i_zq_cyc    (zq_cyc_r),
       .i_zql_cyc   (zql_cyc_r),
@@ -251,6 +256,7 @@ module ard_refresh
       .o_req       (rank_req[r]),
       .o_cmd       (rank_cmd[r]),
       .o_urgent    (rank_urgent[r]),
+      .i_hold      (rank_hold[r]),
       .i_ack       (rank_ack[r]),
       .o_lp        (rank_lp[r]),
       .o_sr        (rank_sr[r]),
@@ -314,7 +320,10 @@ module ard_refresh
     o_mnt_cmd.rank   = RANK_W'(mnt_rank_r);
     o_mnt_urgent     = mnt_valid_r && rank_urgent[mnt_rank_r];
     for (int r = 0; r < NR; r++) begin
-      rank_ack[r] = i_mnt_ack && mnt_valid_r && (mnt_rank_r == NRW'(r));
+      // Taken: held by the request register, or picked into it at this edge.
+      rank_hold[r] = (mnt_valid_r && (mnt_rank_r == NRW'(r))) ||
+                     (!mnt_valid_r && pick_found && (pick_rank == NRW'(r)));
+      rank_ack[r]  = i_mnt_ack && mnt_valid_r && (mnt_rank_r == NRW'(r));
     end
   end
 
@@ -336,7 +345,7 @@ module ard_refresh
     .i_cfg         (i_cfg),
     .i_cksre_cyc   (cksre_cyc_r),
     .i_cksrx_cyc   (cksrx_cyc_r),
-    .i_all_lp      (&rank_lp),
+    .i_all_lp      ((&rank_lp) && i_dram_ready),
     .i_all_sr      (&rank_sr),
     .i_wake        (|rank_wake),
     .o_exit_ok     (lp_exit_ok),

@@ -13,7 +13,9 @@
 // software or a quiesce holds it there.
 // Latency: a command is requested in the cycle after its condition (registered o_req /
 // o_cmd); the rank's state changes in the cycle after i_ack.
-// Handshakes: o_req and o_cmd are held until i_ack (a pulse); o_req is low in the cycle after.
+// Handshakes: until the request is taken (i_hold) it follows its condition (a pull-in REF
+// withdrawn when the rank gets a queue entry); once taken, o_req and o_cmd are held until
+// i_ack (a pulse) and o_req is low in the cycle after.
 // Exits (PDX, SRX) are requested only while i_exit_ok (the DFI low-power handshake is off).
 module ard_refresh_rank
   import ard_pkg::*;
@@ -42,6 +44,7 @@ module ard_refresh_rank
   output logic                 o_req,
   output cmd_e                 o_cmd,
   output logic                 o_urgent,
+  input  logic                 i_hold,         // the request is taken (held until i_ack)
   input  logic                 i_ack,
   // State for the low-power handshake and quiesce
   output logic                 o_lp,           // in power-down or self-refresh, no exit asked
@@ -137,7 +140,7 @@ module ard_refresh_rank
     quiet   = (busy_r == '0);
     req_nxt = req_r && !i_ack;
     cmd_nxt = cmd_r;
-    if (!req_r && i_rank_en) begin
+    if (!(req_r && i_hold) && i_rank_en) begin
       req_nxt = 1'b1;
       unique case (pwr_r)
         PWR_PD: begin
@@ -335,7 +338,7 @@ module ard_refresh_rank
   a_req_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |=> !o_req);
   a_ack_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> o_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack |-> (o_req && i_hold));
   // DDR4: at most 8 REFs postponed and at most 8 pulled in.
   a_debt_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (debt_r <= 5'sd9) && (debt_r >= -5'sd8));

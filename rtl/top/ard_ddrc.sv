@@ -630,6 +630,9 @@ module ard_ddrc
     .i_cfg                  (cfg.refr),
     .i_tim                  (cfg.tim),
     .i_rank_en              (cfg.dfi.rank_en[NR-1:0]),
+    // DRAM initialized outside the controller; the DFI sequencer's done flag is ORed in here
+    // when it lands.
+    .i_dram_ready           (cfg.dfi.init_skip),
     .i_rq_valid             (rq_valid),
     .i_rq_addr              (rq_addr),
     .i_wq_valid             (wq_valid),
