@@ -31,6 +31,7 @@ package ard_test_pkg;
   `include "ard_test_perf_idle_lat.svh"
   `include "ard_test_cim_recovery.svh"
   `include "ard_test_init.svh"
+  `include "ard_test_refresh.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -124,6 +125,8 @@ package ard_test_pkg;
       end
       "init": begin
         ard_test_init t = new(env, name, seed);
+      "refresh": begin
+        ard_test_refresh t = new(env, name, seed);
         return t;
       end
       default: return null;

@@ -8,9 +8,10 @@
 // Handshakes: AXI4, APB4, DFI 1:4 (see doc/integration.rst).
 // The DFI sequencer and the safety supervisor run initialization, DFI updates, timeouts,
 // watchdogs and the fault outputs; the command integrity monitor checks every command and runs
-// the ALERT_n recovery. Units not yet built (refresh and power manager, scrub and error log)
-// are not instantiated; the top-level outputs and unit inputs that they will drive are held at
-// their idle values here and listed in README.md.
+// the ALERT_n recovery; the refresh and power manager issues refreshes, ZQ calibration and
+// power-down and self-refresh and answers the low-power and quiesce handshakes. The scrub unit
+// and error log are not yet built: the unit inputs that they will drive are held at their idle
+// values here and listed in README.md.
 module ard_ddrc
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -236,6 +237,8 @@ module ard_ddrc
   logic [P-1:0]                          wdog_fire;
   logic [P-1:0]                          wdog_fire_wr;
   logic [P-1:0][AXI_ID_W-1:0]            wdog_fire_id;
+  logic                                  refresh_port_gate;  // quiesce: ports stop
+  logic [P-1:0]                          port_quiet;         // quiesce: port has stopped
 
   for (genvar p = 0; p < P; p++) begin : g_port
     ard_port #(
@@ -312,7 +315,9 @@ module ard_ddrc
       .i_wdog_tick       (wdog_tick),
       .o_wdog_fire       (wdog_fire[p]),
       .o_wdog_fire_wr    (wdog_fire_wr[p]),
-      .o_wdog_fire_id    (wdog_fire_id[p])
+      .o_wdog_fire_id    (wdog_fire_id[p]),
+      .i_quiesce         (refresh_port_gate),
+      .o_quiet           (port_quiet[p])
     );
   end
 
@@ -617,8 +622,12 @@ module ard_ddrc
   logic                                  rd_credit_return;
   logic                                  row_hit_event;
 
-  // Maintenance requesters: the DFI sequencer and the alert recovery of the command integrity
-  // monitor; the refresh manager is not yet built (held idle).
+  // Maintenance requesters: the refresh and power manager, the DFI sequencer and the alert
+  // recovery of the command integrity monitor.
+  logic     refresh_mnt_valid;
+  row_cmd_t refresh_mnt_cmd;
+  logic     refresh_mnt_urgent;
+  logic     seq_init_done;      // the DFI sequencer's initialization list is done
   logic     seq_mnt_valid;
   row_cmd_t seq_mnt_cmd;
   logic     seq_mnt_urgent;
@@ -631,6 +640,9 @@ module ard_ddrc
     mnt_valid               = '0;
     mnt_cmd                 = '0;
     mnt_urgent              = '0;
+    mnt_valid[MNT_REFRESH]  = refresh_mnt_valid;
+    mnt_cmd[MNT_REFRESH]    = refresh_mnt_cmd;
+    mnt_urgent[MNT_REFRESH] = refresh_mnt_urgent;
     mnt_valid[MNT_DFI_SEQ]  = seq_mnt_valid;
     mnt_cmd[MNT_DFI_SEQ]    = seq_mnt_cmd;
     mnt_urgent[MNT_DFI_SEQ] = seq_mnt_urgent;
@@ -648,6 +660,65 @@ module ard_ddrc
   logic          seq_reset_n;  // DFI sequencer levels to the DFI command stage
   logic [NR-1:0] seq_cke;
   assign halt_cim = cim_halt;
+
+  // ---------------------------------------------------------------------------------------------
+  // Refresh and power manager
+  // ---------------------------------------------------------------------------------------------
+  logic [NR-1:0]    refresh_cke;
+  logic [NR-1:0]    cke;
+  logic [TIM_W-1:0] refresh_rfc;
+  tim_cfg_t         tim_ref;
+  logic             refresh_fault_tmo_lp;
+  logic             refresh_fault_tmo_quiesce;
+
+  ard_refresh #(
+    .CFG(CFG)
+  ) u_refresh (
+    .i_clk                  (i_clk),
+    .i_rst_n                (rst_n),
+    .i_cfg                  (cfg.refr),
+    .i_tim                  (cfg.tim),
+    .i_rank_en              (cfg.dfi.rank_en[NR-1:0]),
+    // DRAM initialized: by the DFI sequencer's list, or outside the controller (init_skip)
+    .i_dram_ready           (seq_init_done || cfg.dfi.init_skip),
+    .i_rq_valid             (rq_valid),
+    .i_rq_addr              (rq_addr),
+    .i_wq_valid             (wq_valid),
+    .i_wq_addr              (wq_addr),
+    .i_port_busy            (port_busy),
+    .i_port_quiet           (port_quiet),
+    .o_port_gate            (refresh_port_gate),
+    .o_mnt_valid            (refresh_mnt_valid),
+    .o_mnt_cmd              (refresh_mnt_cmd),
+    .o_mnt_urgent           (refresh_mnt_urgent),
+    .i_mnt_ack              (mnt_ack[MNT_REFRESH]),
+    .o_cke                  (refresh_cke),
+    .o_rfc                  (refresh_rfc),
+    .o_dfi_lp_ctrl_req      (o_dfi_lp_ctrl_req),
+    .o_dfi_lp_data_req      (o_dfi_lp_data_req),
+    .o_dfi_lp_wakeup        (o_dfi_lp_wakeup),
+    .i_dfi_lp_ack           (i_dfi_lp_ack),
+    .o_dfi_dram_clk_disable (o_dfi_dram_clk_disable),
+    .i_quiesce_req          (i_quiesce_req),
+    .o_quiesce_ack          (o_quiesce_ack),
+    .o_fault_tmo_lp         (refresh_fault_tmo_lp),
+    .o_fault_tmo_quiesce    (refresh_fault_tmo_quiesce),
+    .i_reg_wr_valid         (reg_wr_valid),
+    .i_reg_wr_addr          (reg_wr_addr),
+    .i_reg_wr_data          (reg_wr_data),
+    .i_reg_wr_strb          (reg_wr_strb),
+    .i_ureg_addr            (ureg_addr),
+    .o_reg_rdata            (refresh_reg_rdata)
+  );
+
+  // CKE: low while the initialization list holds it low, else the refresh manager's level.
+  assign cke = refresh_cke & seq_cke;
+
+  // The timing engine takes tRFC of the programmed fine-granularity refresh mode.
+  always_comb begin
+    tim_ref     = cfg.tim;
+    tim_ref.rfc = refresh_rfc;
+  end
 
   ard_sched #(
     .CFG(CFG)
@@ -704,7 +775,7 @@ module ard_ddrc
   ) u_timing (
     .i_clk     (i_clk),
     .i_rst_n   (rst_n),
-    .i_tim     (cfg.tim),
+    .i_tim     (tim_ref),
     .i_dfi     (cfg.dfi),
     .i_row_cmd (row_cmd),
     .i_col_cmd (col_cmd),
@@ -787,7 +858,7 @@ module ard_ddrc
     .i_par_inv         (cim_par_inv),
     .i_wr_drop         (col_cmd.valid && is_wr_cmd(col_cmd.cmd) && !cim_col_cmd.valid),
     .i_wr_drop_phase   (col_cmd.phase),
-    .i_cke             (seq_cke),      // initialization list; power-down by PDE/PDX/SRE/SRX
+    .i_cke             (cke),          // initialization list and refresh/power manager
     .i_reset_n         (seq_reset_n),
     .o_dfi_address     (o_dfi_address),
     .o_dfi_bank        (o_dfi_bank),
@@ -952,7 +1023,6 @@ module ard_ddrc
   // ---------------------------------------------------------------------------------------------
   // DFI sequencer and safety supervisor
   // ---------------------------------------------------------------------------------------------
-  logic          seq_init_done;
   logic          seq_irq_init_done;
   reg_data_t     seq_reg_rdata;
   reg_data_t     sup_reg_rdata;
@@ -999,8 +1069,7 @@ module ard_ddrc
   );
 
   // Fault sources. Sources of units not yet built are held at 0 until their unit lands: the
-  // refresh unit (refresh_fault_tmo_lp, refresh_fault_tmo_quiesce) and the error log
-  // (errlog_fault_dev_mark).
+  // error log (errlog_fault_dev_mark) and the scrub unit.
   always_comb begin
     fault_src               = '0;
     fault_src.ecc_ce        = ecc_ce;
@@ -1024,8 +1093,8 @@ module ard_ddrc
     fault_src.tmo_init      = sup_tmo_init;
     fault_src.tmo_ctrlupd   = sup_tmo_ctrlupd;
     fault_src.tmo_phyupd    = sup_tmo_phyupd;
-    fault_src.tmo_lp        = 1'b0;  // refresh unit: refresh_fault_tmo_lp
-    fault_src.tmo_quiesce   = 1'b0;  // refresh unit: refresh_fault_tmo_quiesce
+    fault_src.tmo_lp        = refresh_fault_tmo_lp;
+    fault_src.tmo_quiesce   = refresh_fault_tmo_quiesce;
     fault_src.wdog_port     = sup_wdog_port;
     fault_src.wdog_refresh  = sup_wdog_refresh;
     fault_src.wdog_progress = sup_wdog_progress;
@@ -1110,8 +1179,6 @@ module ard_ddrc
   // Interfaces of units not yet built, held idle (listed in README.md): their registers read as
   // their reset values
   // ---------------------------------------------------------------------------------------------
-  assign refresh_reg_rdata = (refresh_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
-                           : refresh_reg_reset(ureg_addr);
   assign scrub_reg_rdata = (scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                          : scrub_reg_reset(ureg_addr);
   // Unit interrupt pulses: the fault collector, the DFI sequencer and the command integrity
@@ -1123,11 +1190,6 @@ module ard_ddrc
     unit_irq[IRQ_ALERT - NUM_EVENT_IRQ]       = cim_irq_alert;
     unit_irq[IRQ_CIM - NUM_EVENT_IRQ]         = cim_irq_cim;
   end
-  assign o_dfi_lp_ctrl_req      = 1'b0;
-  assign o_dfi_lp_data_req      = 1'b0;
-  assign o_dfi_lp_wakeup        = '0;
-  assign o_dfi_dram_clk_disable = 1'b0;
-  assign o_quiesce_ack          = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
   // Elaboration checks
