@@ -125,6 +125,8 @@ package ard_test_pkg;
       end
       "init": begin
         ard_test_init t = new(env, name, seed);
+        return t;
+      end
       "refresh": begin
         ard_test_refresh t = new(env, name, seed);
         return t;
