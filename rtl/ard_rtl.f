@@ -67,4 +67,6 @@ rtl/wrpath/ard_wrpath_fwd.sv
 rtl/wrpath/ard_wrpath.sv
 rtl/rdret/ard_rdret_hold.sv
 rtl/rdret/ard_rdret.sv
+rtl/scrub/ard_errlog_dev.sv
+rtl/scrub/ard_errlog.sv
 rtl/top/ard_ddrc.sv

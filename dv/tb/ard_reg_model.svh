@@ -196,15 +196,27 @@ class ard_reg_model;
     // Registers of units not yet built: reset value, writes accepted (RO refused), no effect.
     add_reg("FAULT_STATUS", 12'h800, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
     add_reg("FAULT_ENABLE", 12'h804, 32'h7, 32'h0, 32'hffff_ffff, ACC_RW);
+    // Error log, device CE counters and marks.
     for (int i = 0; i < 9; i++) begin
       add_reg($sformatf("ELOG%0d", i), 12'h820 + 12'(4 * i), 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
     end
     add_reg("ELOG_CTRL", 12'h844, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
+    for (int i = 0; i < 12; i++) begin
+      add_reg($sformatf("ELOG_EXT%0d", i), 12'h848 + 12'(4 * i), 32'h0, 32'h0, 32'hffff_ffff,
+              ACC_RO);
+    end
+    add_reg("ELOG_IRQ_STATUS", 12'h878, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
+    add_reg("ELOG_IRQ_ENABLE", 12'h87c, 32'h3ffe, 32'h3ffe, 32'hffff_ffff, ACC_RW);
     for (int i = 0; i < 5; i++) begin
       add_reg($sformatf("DEV_CE_CNT%0d", i), 12'h880 + 12'(4 * i), 32'h0, 32'h0, 32'hffff_ffff,
               ACC_RO);
     end
-    add_reg("DEV_MARK", 12'h8a0, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
+    add_reg("DEV_CE_SEL", 12'h894, 32'h0, 32'h3, 32'hffff_ffff, ACC_RW);
+    add_reg("DEV_CE_LEAK", 12'h898, 32'h0, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("DEV_CE_CTRL", 12'h89c, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
+    add_reg("DEV_MARK", 12'h8a0, 32'h0, X4 ? 32'h3_ffff : 32'h1f, 32'hffff_ffff, ACC_RW);
+    add_reg("DEV_MARK_STATUS", 12'h8a4, X4 ? 32'h0200_0000 : 32'h0100_0000, 32'h0, 32'hffff_ffff,
+            ACC_RO);
     add_reg("CIM_CTRL", 12'h8c0, 32'h1, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("CIM_STATUS", 12'h8c4, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
     add_reg("CIM_VIOL_INFO", 12'h8c8, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
@@ -215,6 +227,16 @@ class ard_reg_model;
     add_reg("SCRUB_CTRL", 12'h940, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("SCRUB_INTERVAL", 12'h944, 32'h0001_0000, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("SCRUB_STATUS", 12'h948, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
+    add_reg("SCRUB_START", 12'h94c, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
+    add_reg("SCRUB_END", 12'h950, 32'h1fff_ffff, 32'h0, 32'hffff_ffff, ACC_RW);
+    add_reg("SCRUB_RANKS", 12'h954, 32'hf, 32'h0, 32'hffff_ffff, ACC_RW);
+    for (int i = 0; i < 4; i++) begin
+      add_reg($sformatf("SCRUB_RO%0d", i), 12'h958 + 12'(4 * i), 32'h0, 32'h0, 32'hffff_ffff,
+              ACC_RO);
+    end
+    add_reg("ECC_INIT_CTRL", 12'h968, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
+    add_reg("SCRUB_PASS_TIME", 12'h96c, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
+    add_reg("SCRUB_DEMAND_CNT", 12'h970, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
     add_reg("INIT_CTRL", 12'ha00, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("INIT_STATUS", 12'ha04, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
     add_reg("TMO_INIT", 12'ha10, 32'h0010_0000, 32'h0, 32'hffff_ffff, ACC_RW);

@@ -48,6 +48,9 @@ class ard_test_regs extends ard_test_base;
         // reserved read entries and the write watermarks must fit the queues).
         if (rm.regs[i].name == "SCHED_CTRL") v[27:20] = rm.regs[i].reset[27:20];
         if (rm.regs[i].name == "SCHED_WM") v[14:0] = rm.regs[i].reset[14:0];
+        // DEV_MARK refuses a value with more marked devices than the code can erase: one device
+        // at a time here (bits 0..4 exist in both configurations).
+        if (rm.regs[i].name == "DEV_MARK") v = 32'(1) << $urandom_range(0, 4);
         strb = (k == 0) ? 4'hf : 4'($urandom_range(1, 15));
         env.apb.write(rm.regs[i].addr, v, e, strb, (k == 2) ? 7 : 1);
         if (e) fail($sformatf("PSLVERR on a write of %s", rm.regs[i].name));

@@ -724,6 +724,8 @@ module ard_ddrc
   logic                          ecc_addr;
   logic                          rd_valid_err;
   logic [3:0]                    rd_beats;
+  dec_report_t                   dec_report;    // one report per decoded line
+  dev_mark_t                     dev_mark;      // devices marked failed, to the decoder
 
   ard_wrpath #(
     .CFG(CFG)
@@ -820,6 +822,62 @@ module ard_ddrc
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Error log, device CE counters and device marks
+  // ---------------------------------------------------------------------------------------------
+  logic                          errlog_fault_dev_mark;
+  reg_data_t                     errlog_reg_rdata;
+  logic                          errlog_irq_elog;
+  logic                          errlog_irq_dev_mark;
+  // Error pulses of units not yet built (command monitor, ALERT_n recovery)
+  logic                          cim_fault_ca_alert;
+  logic                          cim_fault_crc_alert;
+  logic                          cim_fault_cim_viol;
+
+  assign cim_fault_ca_alert  = 1'b0;
+  assign cim_fault_crc_alert = 1'b0;
+  assign cim_fault_cim_viol  = 1'b0;
+
+  // Decoder report: until the slow-path decoder drives it from ard_rdret, the lines answered
+  // with an error after their retries are reported as UE port reads.
+  always_comb begin : p_dec_report
+    dec_report       = '0;
+    dec_report.valid = err_valid && (err_class == ERR_UE);
+    dec_report.cls   = ERR_UE;
+    dec_report.kind  = RD_KIND_PORT;
+    dec_report.last  = 1'b1;
+    dec_report.addr  = err_addr;
+    dec_report.addr_rx  = err_addr;
+    dec_report.syndrome = err_syndrome;
+  end
+
+  ard_errlog #(
+    .CFG(CFG)
+  ) u_errlog (
+    .i_clk            (i_clk),
+    .i_rst_n          (rst_n),
+    .i_ce_threshold   (cfg.ecc.ce_threshold),
+    .i_reg_wr_valid   (reg_wr_valid),
+    .i_reg_wr_addr    (reg_wr_addr),
+    .i_reg_wr_data    (reg_wr_data),
+    .i_reg_wr_strb    (reg_wr_strb),
+    .i_ureg_addr      (ureg_addr),
+    .o_reg_rdata      (errlog_reg_rdata),
+    .i_dec_report     (dec_report),
+    .i_wbuf_ce        (wbuf_ce),
+    .i_wbuf_ue        (wbuf_ue),
+    .i_enc_par_err    (enc_par_err),
+    .i_port_par_err   (port_par_err),
+    .i_rd_valid_err   (rd_valid_err),
+    .i_ca_alert       (cim_fault_ca_alert),
+    .i_crc_alert      (cim_fault_crc_alert),
+    .i_cim_viol       (cim_fault_cim_viol),
+    .o_dev_mark       (dev_mark),
+    .o_fault_dev_mark (errlog_fault_dev_mark),
+    .o_irq_elog       (errlog_irq_elog),
+    .o_irq_dev_mark   (errlog_irq_dev_mark)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Events to the register file
   // ---------------------------------------------------------------------------------------------
   always_comb begin
@@ -848,6 +906,12 @@ module ard_ddrc
   // ---------------------------------------------------------------------------------------------
   assign ureg_rdata = cim_reg_rdata | refresh_reg_rdata | scrub_reg_rdata | safety_reg_rdata;
 
+  // Scrub-unit registers: the error log's, and the patrol scrub's (reset values until built).
+  assign scrub_reg_rdata = errlog_reg_rdata
+                         | (((ureg_addr >= REG_SCRUB_CTRL) &&
+                             !(scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}))
+                            ? scrub_reg_reset(ureg_addr) : '0);
+
   // ---------------------------------------------------------------------------------------------
   // Interfaces of units not yet built, held idle (listed in README.md): their registers read as
   // their reset values
@@ -856,11 +920,13 @@ module ard_ddrc
                        : cim_reg_reset(ureg_addr);
   assign refresh_reg_rdata = (refresh_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                            : refresh_reg_reset(ureg_addr);
-  assign scrub_reg_rdata = (scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
-                         : scrub_reg_reset(ureg_addr);
   assign safety_reg_rdata = (safety_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}) ? '0
                           : safety_reg_reset(ureg_addr);
-  assign unit_irq = '0;
+  always_comb begin : p_unit_irq
+    unit_irq = '0;
+    unit_irq[IRQ_ELOG-NUM_EVENT_IRQ]     = errlog_irq_elog;
+    unit_irq[IRQ_DEV_MARK-NUM_EVENT_IRQ] = errlog_irq_dev_mark;
+  end
   assign o_dfi_init_start       = 1'b0;
   assign o_dfi_ctrlupd_req      = 1'b0;
   assign o_dfi_phyupd_ack       = 1'b0;

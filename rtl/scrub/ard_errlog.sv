@@ -1,0 +1,443 @@
+// ard_errlog: error log, per-class error interrupts, device CE counters and device marks.
+// Function: takes the decoder's report of every decoded line and the error pulses of the
+// other units (write buffer, encoder parity, port parity, DFI read valid, CA-parity and CRC
+// alerts, command monitor) and the device marks of ard_errlog_dev. Keeps the first record since
+// the last clear and the latest record (class, source, expected and reconstructed address,
+// syndromes, error positions, device, retry, timestamp), an overflow count (errors that do not
+// stay in a record: the overwritten latest record and same-cycle losses), a W1C status bit per
+// class and a per-class enable; IRQ_ELOG pulses for each logged error of an enabled class.
+// One error is recorded per cycle, in the order: decoder report, device mark, write-buffer
+// double, encoder parity, port parity, monitor, CA alert, CRC alert, read valid, write-buffer
+// single; the others of the cycle count as overflow (their status bits are still set).
+// Latency: inputs registered (cycle 1), record and status written in cycle 2, IRQ_ELOG in 3.
+// Handshakes: none; every input is a pulse and is taken in any cycle (never backpressured).
+module ard_errlog
+  import ard_pkg::*;
+  import ard_csr_pkg::*;
+  import ard_scrub_regs_pkg::*;
+#(
+  parameter cfg_t CFG = CFG_SERVER_RDIMM
+) (
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  input  logic [7:0]               i_ce_threshold,   // ecc.ce_threshold
+  // Register write stream and read multiplexer
+  input  logic                     i_reg_wr_valid,
+  input  reg_addr_t                i_reg_wr_addr,
+  input  reg_data_t                i_reg_wr_data,
+  input  reg_strb_t                i_reg_wr_strb,
+  input  reg_addr_t                i_ureg_addr,
+  output reg_data_t                o_reg_rdata,
+  // Decoder report, one per decoded line
+  input  dec_report_t              i_dec_report,
+  // Error pulses of the other units
+  input  logic                     i_wbuf_ce,
+  input  logic                     i_wbuf_ue,
+  input  logic                     i_enc_par_err,
+  input  logic [CFG.NUM_PORTS-1:0] i_port_par_err,
+  input  logic                     i_rd_valid_err,
+  input  logic                     i_ca_alert,
+  input  logic                     i_crc_alert,
+  input  logic                     i_cim_viol,
+  // Device marks to the decoder, mark event to the fault collector
+  output dev_mark_t                o_dev_mark,
+  output logic                     o_fault_dev_mark,
+  // Interrupt pulses
+  output logic                     o_irq_elog,
+  output logic                     o_irq_dev_mark
+);
+
+  localparam int unsigned NP = CFG.NUM_PORTS;
+  localparam int unsigned NC = NUM_LOG_CLASS;
+  localparam int unsigned POS_W = MAX_CODE_LEN;
+
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("ard_errlog: unsupported configuration");
+  end
+
+  typedef struct packed {
+    log_class_e                          cls;
+    log_src_e                            src;
+    logic [1:0]                          port;
+    logic [5:0]                          slot;
+    logic [5:0]                          qidx;
+    logic [RETRY_W-1:0]                  retry;
+    logic                                last;
+    logic [MAX_MARKS-1:0]                mark_used;
+    logic                                dev_vld;
+    logic [DEV_IDX_W-1:0]                dev;
+    line_addr_t                          addr;
+    line_addr_t                          addr_rx;
+    logic [NUM_CHECK_SYM-1:0][SYM_W-1:0] syndrome;
+    logic [POS_W-1:0]                    pos;
+    logic [31:0]                         time_stamp;
+  } rec_t;
+
+  function automatic reg_data_t strb_merge(input reg_data_t old, input reg_data_t wdata,
+                                           input reg_strb_t strb);
+    reg_data_t v;
+    for (int b = 0; b < APB_DATA_W / 8; b++) begin
+      v[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
+    end
+    return v;
+  endfunction
+
+  function automatic log_class_e dec_class(input err_class_e cls);
+    log_class_e c;
+    case (cls)
+      ERR_CE:     c = LOG_CE;
+      ERR_ADDR:   c = LOG_ADDR;
+      ERR_POISON: c = LOG_POISON;
+      ERR_UE:     c = LOG_UE;
+      default:    c = LOG_NONE;
+    endcase
+    return c;
+  endfunction
+
+  // Lowest set error position (0 when none), for ELOG_*_INFO.
+  function automatic logic [CODE_POS_W-1:0] first_pos(input logic [POS_W-1:0] pos);
+    logic [CODE_POS_W-1:0] p;
+    p = '0;
+    for (int i = POS_W - 1; i >= 0; i--) begin
+      if (pos[i]) begin
+        p = CODE_POS_W'(i);
+      end
+    end
+    return p;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Input registers (cycle 1)
+  // ---------------------------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // (valid and err_num of the registered report are not recorded)
+  dec_report_t       rep_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic              rep_vld_r;
+  logic [NC-1:0]     ev_r;          // error pulses by class (decoder classes excluded)
+  logic [CFG.PORT_W-1:0] par_port_r;
+  logic [NC-1:0]     ev_nxt;
+  logic [CFG.PORT_W-1:0] par_port_nxt;
+  logic              mark_valid;
+  logic [DEV_IDX_W-1:0] mark_dev;
+
+  always_comb begin : p_ev_nxt
+    ev_nxt                = '0;
+    ev_nxt[LOG_WBUF_CE]   = i_wbuf_ce;
+    ev_nxt[LOG_WBUF_UE]   = i_wbuf_ue;
+    ev_nxt[LOG_ENC_PAR]   = i_enc_par_err;
+    ev_nxt[LOG_PORT_PAR]  = |i_port_par_err;
+    ev_nxt[LOG_CA_ALERT]  = i_ca_alert;
+    ev_nxt[LOG_CRC_ALERT] = i_crc_alert;
+    ev_nxt[LOG_CIM_VIOL]  = i_cim_viol;
+    ev_nxt[LOG_DEV_MARK]  = mark_valid;
+    ev_nxt[LOG_RD_VALID]  = i_rd_valid_err;
+    par_port_nxt          = '0;
+    for (int p = NP - 1; p >= 0; p--) begin
+      if (i_port_par_err[p]) begin
+        par_port_nxt = CFG.PORT_W'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin : p_in_ctrl_regs
+    if (!i_rst_n) begin
+      rep_vld_r <= 1'b0;
+      ev_r      <= '0;
+    end else begin
+      rep_vld_r <= i_dec_report.valid && (dec_class(i_dec_report.cls) != LOG_NONE);
+      ev_r      <= ev_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin : p_in_data_regs
+    if (i_dec_report.valid) begin
+      rep_r <= i_dec_report;
+    end
+    if (ev_nxt[LOG_PORT_PAR]) begin
+      par_port_r <= par_port_nxt;
+    end
+  end
+
+  logic [DEV_IDX_W-1:0] mark_dev_r;
+  always_ff @(posedge i_clk) begin : p_mark_dev_reg
+    if (mark_valid) begin
+      mark_dev_r <= mark_dev;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Device CE counters and marks
+  // ---------------------------------------------------------------------------------------------
+  reg_data_t dev_rdata;
+  logic      ce_valid;
+
+  assign ce_valid = rep_vld_r && (rep_r.cls == ERR_CE) && (int'(rep_r.err_dev) < CFG.NUM_DEV);
+
+  ard_errlog_dev #(
+    .CFG(CFG)
+  ) u_dev (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_ce_threshold (i_ce_threshold),
+    .i_ce_valid     (ce_valid),
+    .i_ce_rank      (rep_r.addr.rank),
+    .i_ce_dev       (rep_r.err_dev),
+    .i_reg_wr_valid (i_reg_wr_valid),
+    .i_reg_wr_addr  (i_reg_wr_addr),
+    .i_reg_wr_data  (i_reg_wr_data),
+    .i_reg_wr_strb  (i_reg_wr_strb),
+    .i_ureg_addr    (i_ureg_addr),
+    .o_reg_rdata    (dev_rdata),
+    .o_dev_mark     (o_dev_mark),
+    .o_mark_valid   (mark_valid),
+    .o_mark_dev     (mark_dev)
+  );
+
+  assign o_fault_dev_mark = mark_valid;
+  assign o_irq_dev_mark   = mark_valid;
+
+  // ---------------------------------------------------------------------------------------------
+  // Record selection (cycle 2): the decoder report first, then the pulses by fixed priority
+  // ---------------------------------------------------------------------------------------------
+  logic [NC-1:0] cls_now;     // classes present this cycle
+  log_class_e    pick;
+  logic          pick_vld;
+  logic [5:0]    n_now;       // errors present this cycle
+  rec_t          rec;
+
+  always_comb begin : p_cls_now
+    cls_now = ev_r;
+    if (rep_vld_r) begin
+      cls_now[dec_class(rep_r.cls)] = 1'b1;
+    end
+    n_now = 6'($countones(ev_r)) + 6'(rep_vld_r);
+  end
+
+  always_comb begin : p_pick
+    pick = LOG_NONE;
+    if (rep_vld_r) begin
+      pick = dec_class(rep_r.cls);
+    end else if (ev_r[LOG_DEV_MARK]) begin
+      pick = LOG_DEV_MARK;
+    end else if (ev_r[LOG_WBUF_UE]) begin
+      pick = LOG_WBUF_UE;
+    end else if (ev_r[LOG_ENC_PAR]) begin
+      pick = LOG_ENC_PAR;
+    end else if (ev_r[LOG_PORT_PAR]) begin
+      pick = LOG_PORT_PAR;
+    end else if (ev_r[LOG_CIM_VIOL]) begin
+      pick = LOG_CIM_VIOL;
+    end else if (ev_r[LOG_CA_ALERT]) begin
+      pick = LOG_CA_ALERT;
+    end else if (ev_r[LOG_CRC_ALERT]) begin
+      pick = LOG_CRC_ALERT;
+    end else if (ev_r[LOG_RD_VALID]) begin
+      pick = LOG_RD_VALID;
+    end else if (ev_r[LOG_WBUF_CE]) begin
+      pick = LOG_WBUF_CE;
+    end
+    pick_vld = (pick != LOG_NONE);
+  end
+
+  logic [31:0] time_r;
+
+  always_comb begin : p_rec
+    rec            = '0;
+    rec.cls        = pick;
+    rec.src        = LOG_SRC_OTHER;
+    rec.time_stamp = time_r;
+    if (rep_vld_r) begin
+      case (rep_r.kind)
+        RD_KIND_RMW:   rec.src = LOG_SRC_RMW;
+        RD_KIND_SCRUB: rec.src = LOG_SRC_SCRUB;
+        default:       rec.src = LOG_SRC_PORT;
+      endcase
+      rec.port      = rep_r.port;
+      rec.slot      = rep_r.slot;
+      rec.qidx      = rep_r.qidx;
+      rec.retry     = rep_r.retry;
+      rec.last      = rep_r.last;
+      rec.mark_used = rep_r.mark_used;
+      rec.dev_vld   = (rep_r.cls == ERR_CE);
+      rec.dev       = rep_r.err_dev;
+      rec.addr      = rep_r.addr;
+      rec.addr_rx   = rep_r.addr_rx;
+      rec.syndrome  = rep_r.syndrome;
+      rec.pos       = rep_r.err_pos;
+    end else if (pick == LOG_DEV_MARK) begin
+      rec.dev_vld = 1'b1;
+      rec.dev     = mark_dev_r;
+    end else if (pick == LOG_PORT_PAR) begin
+      rec.port = 2'(par_port_r);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Records, overflow, status, enables
+  // ---------------------------------------------------------------------------------------------
+  rec_t          first_r;
+  rec_t          last_r;
+  logic          first_vld_r;
+  logic          last_vld_r;
+  logic          second_vld_r;    // two or more records since the clear
+  logic [31:0]   ovf_r;
+  logic [NC-1:0] irq_stat_r;
+  logic [NC-1:0] irq_en_r;
+  logic          irq_elog_r;
+  logic          log_clear;
+  logic          wr_stat;
+  logic          wr_en;
+  logic [31:0]   ovf_add;
+  logic [32:0]   ovf_sum;
+
+  assign log_clear = i_reg_wr_valid && (i_reg_wr_addr == REG_ELOG_CTRL) && i_reg_wr_strb[0]
+                  && i_reg_wr_data[0];
+  assign wr_stat   = i_reg_wr_valid && (i_reg_wr_addr == REG_ELOG_IRQ_STATUS);
+  assign wr_en     = i_reg_wr_valid && (i_reg_wr_addr == REG_ELOG_IRQ_ENABLE);
+
+  // W1C under the byte strobes.
+  logic [NC-1:0] stat_clr;
+  always_comb begin : p_stat_clr
+    for (int i = 0; i < NC; i++) begin
+      stat_clr[i] = wr_stat && i_reg_wr_strb[i/8] && i_reg_wr_data[i];
+    end
+  end
+
+  // Errors that do not stay in a record: the losers of the cycle, and the latest record once it
+  // is overwritten while it is not also the first (from the third record on).
+  assign ovf_add = 32'(n_now) - 32'(pick_vld) + 32'(pick_vld && second_vld_r);
+  assign ovf_sum = {1'b0, ovf_r} + {1'b0, ovf_add};
+
+  always_ff @(posedge i_clk) begin : p_log_ctrl_regs
+    if (!i_rst_n || log_clear) begin
+      first_vld_r  <= 1'b0;
+      last_vld_r   <= 1'b0;
+      second_vld_r <= 1'b0;
+      ovf_r        <= '0;
+    end else begin
+      if (pick_vld) begin
+        first_vld_r  <= 1'b1;
+        last_vld_r   <= 1'b1;
+        second_vld_r <= first_vld_r;
+      end
+      ovf_r <= ovf_sum[32] ? '1 : ovf_sum[31:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin : p_log_data_regs
+    if (pick_vld && !first_vld_r) begin
+      first_r <= rec;
+    end
+    if (pick_vld) begin
+      last_r <= rec;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin : p_irq_regs
+    if (!i_rst_n) begin
+      irq_stat_r <= '0;
+      irq_en_r   <= NC'(scrub_reg_reset(REG_ELOG_IRQ_ENABLE));
+      irq_elog_r <= 1'b0;
+      time_r     <= '0;
+    end else begin
+      irq_stat_r <= (irq_stat_r & ~stat_clr) | cls_now;
+      if (wr_en) begin
+        irq_en_r <= NC'(strb_merge(32'(irq_en_r), i_reg_wr_data, i_reg_wr_strb)) &
+            NC'(scrub_reg_reset(REG_ELOG_IRQ_ENABLE));
+      end
+      irq_elog_r <= |(cls_now & irq_en_r);
+      time_r     <= time_r + 32'd1;
+    end
+  end
+
+  assign o_irq_elog = irq_elog_r;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read multiplexer
+  // ---------------------------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // (the information register holds a few fields of the record)
+  function automatic reg_data_t rec_info(input rec_t r, input logic vld);
+    reg_data_t v;
+    v        = '0;
+    v[3:0]   = r.cls;
+    v[5:4]   = r.src;
+    v[7:6]   = r.port;
+    v[12:8]  = r.dev;
+    v[13]    = r.dev_vld;
+    v[14]    = r.last;
+    v[15]    = |r.mark_used;
+    v[22:16] = first_pos(r.pos);
+    v[27:24] = r.retry;
+    v[31]    = vld;
+    return v;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic reg_data_t rec_read(input rec_t r, input logic vld, input reg_addr_t offs,
+                                         input logic ext);
+    reg_data_t v;
+    v = '0;
+    if (!ext) begin
+      case (offs)
+        12'h000: v = r.addr;
+        12'h004: v = r.syndrome[3:0];
+        12'h008: v = r.syndrome[7:4];
+        12'h00C: v = rec_info(r, vld);
+        default: v = '0;
+      endcase
+    end else begin
+      case (offs)
+        12'h000: v = r.addr_rx;
+        12'h004: v = r.pos[31:0];
+        12'h008: v = r.pos[63:32];
+        12'h00C: v = 32'(r.pos[POS_W-1:64]);
+        12'h010: v = r.time_stamp;
+        12'h014: v = {16'h0, 2'b00, r.qidx, 2'b00, r.slot};
+        default: v = '0;
+      endcase
+    end
+    return v;
+  endfunction
+
+  reg_data_t log_rdata;
+
+  always_comb begin : p_log_rdata
+    log_rdata = '0;
+    if ((i_ureg_addr >= REG_ELOG_FIRST_ADDR) && (i_ureg_addr <= REG_ELOG_FIRST_INFO)) begin
+      log_rdata = rec_read(first_r, first_vld_r, i_ureg_addr - REG_ELOG_FIRST_ADDR, 1'b0);
+    end else if ((i_ureg_addr >= REG_ELOG_LAST_ADDR) && (i_ureg_addr <= REG_ELOG_LAST_INFO)) begin
+      log_rdata = rec_read(last_r, last_vld_r, i_ureg_addr - REG_ELOG_LAST_ADDR, 1'b0);
+    end else if ((i_ureg_addr >= REG_ELOG_FIRST_ADDR_RX) && (i_ureg_addr <= REG_ELOG_FIRST_SRC))
+    begin
+      log_rdata = rec_read(first_r, first_vld_r, i_ureg_addr - REG_ELOG_FIRST_ADDR_RX, 1'b1);
+    end else if ((i_ureg_addr >= REG_ELOG_LAST_ADDR_RX) && (i_ureg_addr <= REG_ELOG_LAST_SRC)) begin
+      log_rdata = rec_read(last_r, last_vld_r, i_ureg_addr - REG_ELOG_LAST_ADDR_RX, 1'b1);
+    end
+    case (i_ureg_addr)
+      REG_ELOG_OVERFLOW:   log_rdata = ovf_r;
+      REG_ELOG_IRQ_STATUS: log_rdata = 32'(irq_stat_r);
+      REG_ELOG_IRQ_ENABLE: log_rdata = 32'(irq_en_r);
+      default: ;
+    endcase
+  end
+
+  assign o_reg_rdata = log_rdata | dev_rdata;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_pend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_report.valid |-> (i_dec_report.cls != ERR_PEND));
+  a_pick_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_vld |-> cls_now[pick]);
+  a_first_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (first_vld_r && !log_clear) |=> $stable(
+      first_r
+  ));
+`endif
+
+endmodule
