@@ -69,4 +69,7 @@ rtl/rdret/ard_rdret_hold.sv
 rtl/rdret/ard_rdret.sv
 rtl/scrub/ard_errlog_dev.sv
 rtl/scrub/ard_errlog.sv
+rtl/scrub/ard_scrub_walk.sv
+rtl/scrub/ard_scrub_wb.sv
+rtl/scrub/ard_scrub.sv
 rtl/top/ard_ddrc.sv

@@ -29,6 +29,7 @@ package ard_test_pkg;
   `include "ard_test_perf_rand2r.svh"
   `include "ard_test_perf_starve.svh"
   `include "ard_test_perf_idle_lat.svh"
+  `include "ard_test_scrub.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -114,6 +115,10 @@ package ard_test_pkg;
       end
       "perf_idle_lat": begin
         ard_test_perf_idle_lat t = new(env, name, seed);
+        return t;
+      end
+      "scrub": begin
+        ard_test_scrub t = new(env, name, seed);
         return t;
       end
       default: return null;

@@ -51,6 +51,8 @@ class ard_test_regs extends ard_test_base;
         // DEV_MARK refuses a value with more marked devices than the code can erase: one device
         // at a time here (bits 0..4 exist in both configurations).
         if (rm.regs[i].name == "DEV_MARK") v = 32'(1) << $urandom_range(0, 4);
+        // The patrol scrub stays off: it would read and write back memory the test never wrote.
+        if (rm.regs[i].name == "SCRUB_CTRL") v[0] = 1'b0;
         strb = (k == 0) ? 4'hf : 4'($urandom_range(1, 15));
         env.apb.write(rm.regs[i].addr, v, e, strb, (k == 2) ? 7 : 1);
         if (e) fail($sformatf("PSLVERR on a write of %s", rm.regs[i].name));

@@ -37,6 +37,20 @@ module ard_arb
   input  logic [CFG.NUM_PORTS-1:0][CFG.LINE_BYTES-1:0]  i_wr_mask,
   input  logic [CFG.NUM_PORTS-1:0][CFG.LINE_BYTES-1:0]  i_wr_par,
   input  logic [CFG.NUM_PORTS-1:0]                      i_wr_poison,
+  // Maintenance writes (scrub write-back, ECC initialization fill): valid/ready, one whole line
+  input  logic                                          i_mw_valid,
+  output logic                                          o_mw_ready,
+  input  line_addr_t                                    i_mw_addr,
+  input  logic [LINE_ADDR_PAR_W-1:0]                    i_mw_addr_par,
+  input  logic [CFG.LINE_W-1:0]                         i_mw_data,
+  input  logic [CFG.LINE_BYTES-1:0]                     i_mw_par,
+  input  logic                                          i_mw_poison,
+  input  logic                                          i_mw_weak,       // yields to any write
+  input  logic                                          i_port_hold,     // grant no port request
+  output logic                                          o_mw_drop,       // weak write dropped
+  // Every write inserted into or merged with the write queue (address of stage D)
+  output logic                                          o_wr_snoop_valid,
+  output line_addr_t                                    o_wr_snoop_addr,
   // Read queue: CAM view, insert, retire
   input  logic [CFG.RDQ_DEPTH-1:0]                      i_rq_valid,
   input  line_addr_t [CFG.RDQ_DEPTH-1:0]                i_rq_addr,
@@ -102,6 +116,7 @@ module ard_arb
   localparam int unsigned OPQ_PTR_W = $clog2(WBUF_OP_CREDITS);
   localparam int unsigned OP_CRED_W = $clog2(WBUF_OP_CREDITS + 1);
   localparam logic [OP_CRED_W-1:0] OP_CRED_FULL = OP_CRED_W'(WBUF_OP_CREDITS);
+  localparam int unsigned MW_AGE_W = 4;  // a maintenance write waits at most 2**MW_AGE_W - 1
 
   if (!cfg_ok(
           CFG
@@ -113,6 +128,7 @@ module ard_arb
   // Request header (every request) and write payload (writes only).
   typedef struct packed {
     logic                       is_wr;
+    logic                       is_weak;   // maintenance write that yields to any same-line write
     logic [CFG.PORT_W-1:0]      port;
     line_addr_t                 addr;
     logic [LINE_ADDR_PAR_W-1:0] addr_par;
@@ -191,6 +207,7 @@ module ard_arb
   logic [OP_CRED_W-1:0]                     op_cred_r;
   logic                                     op_cred_ok;
   logic                                     wr_granted;
+  logic                                     dec_wr_drop;  // weak write dropped: credit back
   logic [WBUF_OP_CREDITS-1:0]               opq_vld_r;
   logic [WBUF_OP_CREDITS-1:0]               opq_vld_nxt;
   logic [WBUF_OP_CREDITS-1:0][CFG.WQ_IDX_W-1:0] opq_idx_r;
@@ -231,7 +248,8 @@ module ard_arb
       opq_rd_ptr_r <= '0;
       op_busy_r    <= '0;
     end else begin
-      op_cred_r    <= op_cred_r - OP_CRED_W'(wr_granted) + OP_CRED_W'(i_wb_op_done);
+      op_cred_r    <= op_cred_r - OP_CRED_W'(wr_granted) + OP_CRED_W'(i_wb_op_done)
+                    + OP_CRED_W'(dec_wr_drop);
       opq_vld_r    <= opq_vld_nxt;
       opq_wr_ptr_r <= opq_wr_ptr_r + OPQ_PTR_W'(o_wb_op_valid);
       opq_rd_ptr_r <= opq_rd_ptr_r + OPQ_PTR_W'(i_wb_op_done);
@@ -252,7 +270,8 @@ module ard_arb
   logic [NREQ-1:0]                req_wait;
   logic [NREQ-1:0][AXI_QOS_W-1:0] req_qos;
   logic [NREQ-1:0]                gnt;
-  logic                           gnt_valid;
+  logic                           gnt_valid;       // a port or maintenance request granted
+  logic                           port_gnt_valid;
   logic                           grant_en;
   logic                           advance;    // stages C (slow), R and D move on
   logic                           cmp_leave;  // stage C is free after this cycle
@@ -262,12 +281,33 @@ module ard_arb
   wr_payload_t                    gnt_wdat;
 
   // A write is eligible only with a free operation credit, so stage D never waits for one.
-  assign req_elig = {i_wr_valid & {NP{op_cred_ok}}, i_rd_valid};
+  // i_port_hold (ECC initialization) keeps every port request waiting.
+  assign req_elig = {i_wr_valid & {NP{op_cred_ok}}, i_rd_valid} & {NREQ{!i_port_hold}};
   assign req_wait = {i_wr_valid, i_rd_valid};
   assign req_qos  = {i_wr_qos, i_rd_qos};
 
   assign cmp_leave = cmp_fast_r ? i_rq_alloc_ok : advance;
   assign grant_en  = !cmp_vld_r || cmp_leave;
+
+  // Maintenance write: granted in place of the ports when no port request is eligible, when
+  // the ports are held, or once it has waited 2**MW_AGE_W - 1 cycles (so a port load cannot
+  // starve it); it takes an operation credit like a port write.
+  logic                mw_take;
+  logic [MW_AGE_W-1:0] mw_age_r;
+  logic                mw_aged;
+
+  assign mw_aged = (mw_age_r == '1);
+  assign mw_take = grant_en && i_mw_valid && op_cred_ok
+                && (i_port_hold || mw_aged || (req_elig == '0));
+  assign o_mw_ready = mw_take;
+
+  always_ff @(posedge i_clk) begin : p_mw_age_reg
+    if (!i_rst_n || !i_mw_valid || mw_take) begin
+      mw_age_r <= '0;
+    end else if (!mw_aged) begin
+      mw_age_r <= mw_age_r + MW_AGE_W'(1);
+    end
+  end
 
   ard_arb_grant #(
     .CFG(CFG)
@@ -278,19 +318,26 @@ module ard_arb
     .i_req       (req_elig),
     .i_wait      (req_wait),
     .i_req_qos   (req_qos),
-    .i_enable    (grant_en),
+    .i_enable    (grant_en && !mw_take),
     .o_gnt       (gnt),
-    .o_gnt_valid (gnt_valid)
+    .o_gnt_valid (port_gnt_valid)
   );
+
+  assign gnt_valid = port_gnt_valid || mw_take;
 
   assign o_rd_ready = gnt[NP-1:0];
   assign o_wr_ready = gnt[NREQ-1:NP];
-  assign wr_granted = |gnt[NREQ-1:NP];
+  assign wr_granted = |gnt[NREQ-1:NP] || mw_take;
 
   // Payload multiplexers (AND-OR over the one-hot grant).
   always_comb begin : p_gnt_hdr
     gnt_hdr       = '0;
     gnt_hdr.is_wr = wr_granted;
+    if (mw_take) begin
+      gnt_hdr.is_weak     = i_mw_weak;
+      gnt_hdr.addr     = i_mw_addr;
+      gnt_hdr.addr_par = i_mw_addr_par;
+    end
     for (int p = 0; p < NP; p++) begin
       if (gnt[p]) begin
         gnt_hdr.port     = gnt_hdr.port | CFG.PORT_W'(p);
@@ -310,6 +357,12 @@ module ard_arb
 
   always_comb begin : p_gnt_wdat
     gnt_wdat = '0;
+    if (mw_take) begin
+      gnt_wdat.data   = i_mw_data;
+      gnt_wdat.mask   = '1;
+      gnt_wdat.par    = i_mw_par;
+      gnt_wdat.poison = i_mw_poison;
+    end
     for (int p = 0; p < NP; p++) begin
       if (gnt[NP+p]) begin
         gnt_wdat.data   = gnt_wdat.data | i_wr_data[p];
@@ -356,9 +409,15 @@ module ard_arb
 
   assign dec_rd_fwd   = dec_is_rd && dec_cand_vld && !fwd_full;
   assign dec_rd_ins   = dec_is_rd && !dec_cand_vld && i_rq_alloc_ok;
-  assign dec_wr_merge = dec_is_wr && dec_merge_ok;
-  assign dec_wr_new   = dec_is_wr && !dec_merge_ok && i_wq_alloc_ok;
-  assign dec_done     = dec_rd_fwd || dec_rd_ins || dec_wr_merge || dec_wr_new;
+  // A weak write (scrub write-back) is older than every write it meets here, so it yields: it
+  // neither merges nor supersedes, and is dropped (its operation credit returns at once).
+  assign dec_wr_drop  = dec_is_wr && dec_hdr_r.is_weak && dec_cand_vld;
+  assign dec_wr_merge = dec_is_wr && !dec_hdr_r.is_weak && dec_merge_ok;
+  assign dec_wr_new   = dec_is_wr && !dec_merge_ok && !dec_wr_drop && i_wq_alloc_ok;
+  assign dec_done     = dec_rd_fwd || dec_rd_ins || dec_wr_merge || dec_wr_new || dec_wr_drop;
+  assign o_mw_drop    = dec_wr_drop;
+  assign o_wr_snoop_valid = dec_wr_new || dec_wr_merge;
+  assign o_wr_snoop_addr  = dec_hdr_r.addr;
   assign advance      = !dec_vld_r || dec_done;
 
   assign fast_ins = cmp_vld_r && cmp_fast_r && i_rq_alloc_ok;
@@ -597,10 +656,10 @@ module ard_arb
   // for good. An entry is also held while a write-buffer operation for it is outstanding.
   always_comb begin : p_hold_nxt
     hold_nxt = op_busy_nxt;
-    if (cmp_vld_r && cmp_hdr_r.is_wr) begin
+    if (cmp_vld_r && cmp_hdr_r.is_wr && !cmp_hdr_r.is_weak) begin
       hold_nxt = hold_nxt | cmp_wr_cand;
     end
-    if (red_vld_r && red_hdr_r.is_wr) begin
+    if (red_vld_r && red_hdr_r.is_wr && !red_hdr_r.is_weak) begin
       hold_nxt = hold_nxt | red_wr_cand;
     end
   end
@@ -683,6 +742,14 @@ module ard_arb
   a_op_done_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wb_op_done |-> opq_vld_r[opq_rd_ptr_r]);
+  a_mw_port_excl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_mw_ready && (gnt != '0)));
+  a_port_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_port_hold |-> (gnt == '0));
+  a_drop_no_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_wr_drop |-> !o_wb_op_valid);
+  a_weak_no_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wq_merge_valid |-> !dec_hdr_r.is_weak);
   a_wr_gnt_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_granted |-> op_cred_ok);
   // The candidate vectors are datapath registers without reset: checked only where valid.

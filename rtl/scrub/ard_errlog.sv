@@ -373,53 +373,47 @@ module ard_errlog
     v[31]    = vld;
     return v;
   endfunction
+
+  // Source: reorder slot and read-queue entry of a decoded line.
+  function automatic reg_data_t rec_src(input rec_t r);
+    return {16'h0, 2'b00, r.qidx, 2'b00, r.slot};
+  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic reg_data_t rec_read(input rec_t r, input logic vld, input reg_addr_t offs,
-                                         input logic ext);
-    reg_data_t v;
-    v = '0;
-    if (!ext) begin
-      case (offs)
-        12'h000: v = r.addr;
-        12'h004: v = r.syndrome[3:0];
-        12'h008: v = r.syndrome[7:4];
-        12'h00C: v = rec_info(r, vld);
-        default: v = '0;
-      endcase
-    end else begin
-      case (offs)
-        12'h000: v = r.addr_rx;
-        12'h004: v = r.pos[31:0];
-        12'h008: v = r.pos[63:32];
-        12'h00C: v = 32'(r.pos[POS_W-1:64]);
-        12'h010: v = r.time_stamp;
-        12'h014: v = {16'h0, 2'b00, r.qidx, 2'b00, r.slot};
-        default: v = '0;
-      endcase
-    end
-    return v;
-  endfunction
-
+  // A record reads as zero while it is not valid (its registers have no reset).
+  rec_t      first_rd;
+  rec_t      last_rd;
   reg_data_t log_rdata;
 
+  assign first_rd = first_vld_r ? first_r : '0;
+  assign last_rd  = last_vld_r ? last_r : '0;
+
   always_comb begin : p_log_rdata
-    log_rdata = '0;
-    if ((i_ureg_addr >= REG_ELOG_FIRST_ADDR) && (i_ureg_addr <= REG_ELOG_FIRST_INFO)) begin
-      log_rdata = rec_read(first_r, first_vld_r, i_ureg_addr - REG_ELOG_FIRST_ADDR, 1'b0);
-    end else if ((i_ureg_addr >= REG_ELOG_LAST_ADDR) && (i_ureg_addr <= REG_ELOG_LAST_INFO)) begin
-      log_rdata = rec_read(last_r, last_vld_r, i_ureg_addr - REG_ELOG_LAST_ADDR, 1'b0);
-    end else if ((i_ureg_addr >= REG_ELOG_FIRST_ADDR_RX) && (i_ureg_addr <= REG_ELOG_FIRST_SRC))
-    begin
-      log_rdata = rec_read(first_r, first_vld_r, i_ureg_addr - REG_ELOG_FIRST_ADDR_RX, 1'b1);
-    end else if ((i_ureg_addr >= REG_ELOG_LAST_ADDR_RX) && (i_ureg_addr <= REG_ELOG_LAST_SRC)) begin
-      log_rdata = rec_read(last_r, last_vld_r, i_ureg_addr - REG_ELOG_LAST_ADDR_RX, 1'b1);
-    end
     case (i_ureg_addr)
-      REG_ELOG_OVERFLOW:   log_rdata = ovf_r;
-      REG_ELOG_IRQ_STATUS: log_rdata = 32'(irq_stat_r);
-      REG_ELOG_IRQ_ENABLE: log_rdata = 32'(irq_en_r);
-      default: ;
+      REG_ELOG_FIRST_ADDR:    log_rdata = first_rd.addr;
+      REG_ELOG_FIRST_SYN0:    log_rdata = first_rd.syndrome[3:0];
+      REG_ELOG_FIRST_SYN1:    log_rdata = first_rd.syndrome[7:4];
+      REG_ELOG_FIRST_INFO:    log_rdata = rec_info(first_rd, first_vld_r);
+      REG_ELOG_FIRST_ADDR_RX: log_rdata = first_rd.addr_rx;
+      REG_ELOG_FIRST_POS0:    log_rdata = first_rd.pos[31:0];
+      REG_ELOG_FIRST_POS1:    log_rdata = first_rd.pos[63:32];
+      REG_ELOG_FIRST_POS2:    log_rdata = 32'(first_rd.pos[POS_W-1:64]);
+      REG_ELOG_FIRST_TIME:    log_rdata = first_rd.time_stamp;
+      REG_ELOG_FIRST_SRC:     log_rdata = rec_src(first_rd);
+      REG_ELOG_LAST_ADDR:     log_rdata = last_rd.addr;
+      REG_ELOG_LAST_SYN0:     log_rdata = last_rd.syndrome[3:0];
+      REG_ELOG_LAST_SYN1:     log_rdata = last_rd.syndrome[7:4];
+      REG_ELOG_LAST_INFO:     log_rdata = rec_info(last_rd, last_vld_r);
+      REG_ELOG_LAST_ADDR_RX:  log_rdata = last_rd.addr_rx;
+      REG_ELOG_LAST_POS0:     log_rdata = last_rd.pos[31:0];
+      REG_ELOG_LAST_POS1:     log_rdata = last_rd.pos[63:32];
+      REG_ELOG_LAST_POS2:     log_rdata = 32'(last_rd.pos[POS_W-1:64]);
+      REG_ELOG_LAST_TIME:     log_rdata = last_rd.time_stamp;
+      REG_ELOG_LAST_SRC:      log_rdata = rec_src(last_rd);
+      REG_ELOG_OVERFLOW:      log_rdata = ovf_r;
+      REG_ELOG_IRQ_STATUS:    log_rdata = 32'(irq_stat_r);
+      REG_ELOG_IRQ_ENABLE:    log_rdata = 32'(irq_en_r);
+      default:                log_rdata = '0;
     endcase
   end
 

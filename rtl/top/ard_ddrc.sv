@@ -389,6 +389,28 @@ module ard_ddrc
   logic [CFG.SLOT_W-1:0]         fwd_slot;
   logic                          fwd_done;
   logic                          fwd_event;
+  // Maintenance writes (scrub write-back, ECC initialization) and the arbiter's write snoop
+  logic                          mw_valid;
+  logic                          mw_ready;
+  line_addr_t                    mw_addr;
+  logic [LINE_ADDR_PAR_W-1:0]    mw_addr_par;
+  logic [CFG.LINE_W-1:0]         mw_data;
+  logic [CFG.LINE_BYTES-1:0]     mw_par;
+  logic                          mw_poison;
+  logic                          mw_weak;
+  logic                          mw_drop;
+  logic                          port_hold;
+  logic                          wr_snoop_valid;
+  line_addr_t                    wr_snoop_addr;
+  // Patrol-scrub read insert; RMW reads go first (they hold up a queued partial write)
+  logic                          scrub_rd_valid;
+  logic                          scrub_rd_ready;
+  line_addr_t                    scrub_rd_addr;
+  logic [LINE_ADDR_PAR_W-1:0]    scrub_rd_addr_par;
+  logic                          mnt_rmw_ins;
+
+  assign mnt_rmw_ins    = wq_rmw_valid && rq_mnt_rmw_ok;
+  assign scrub_rd_ready = rq_mnt_scrub_ok && !mnt_rmw_ins;
 
   ard_arb #(
     .CFG(CFG)
@@ -411,6 +433,18 @@ module ard_ddrc
     .i_wr_mask                (wr_req_mask),
     .i_wr_par                 (wr_req_par),
     .i_wr_poison              (wr_req_poison),
+    .i_mw_valid               (mw_valid),
+    .o_mw_ready               (mw_ready),
+    .i_mw_addr                (mw_addr),
+    .i_mw_addr_par            (mw_addr_par),
+    .i_mw_data                (mw_data),
+    .i_mw_par                 (mw_par),
+    .i_mw_poison              (mw_poison),
+    .i_mw_weak                (mw_weak),
+    .i_port_hold              (port_hold),
+    .o_mw_drop                (mw_drop),
+    .o_wr_snoop_valid         (wr_snoop_valid),
+    .o_wr_snoop_addr          (wr_snoop_addr),
     .i_rq_valid               (rq_valid),
     .i_rq_addr                (rq_addr),
     .i_rq_alloc_ok            (rq_alloc_ok),
@@ -492,10 +526,10 @@ module ard_ddrc
     .i_ins_qos             (rq_ins_qos),
     .o_mnt_rmw_ok          (rq_mnt_rmw_ok),
     .o_mnt_scrub_ok        (rq_mnt_scrub_ok),
-    .i_mnt_ins_valid       (wq_rmw_valid && rq_mnt_rmw_ok),
-    .i_mnt_ins_kind        (RD_KIND_RMW),
-    .i_mnt_ins_addr        (wq_rmw_addr),
-    .i_mnt_ins_addr_par    (wq_rmw_addr_par),
+    .i_mnt_ins_valid       (mnt_rmw_ins || (scrub_rd_valid && scrub_rd_ready)),
+    .i_mnt_ins_kind        (mnt_rmw_ins ? RD_KIND_RMW : RD_KIND_SCRUB),
+    .i_mnt_ins_addr        (mnt_rmw_ins ? wq_rmw_addr : scrub_rd_addr),
+    .i_mnt_ins_addr_par    (mnt_rmw_ins ? wq_rmw_addr_par : scrub_rd_addr_par),
     .i_mnt_ins_wq_idx      (wq_rmw_idx),
     .o_valid               (rq_valid),
     .o_addr                (rq_addr),
@@ -726,6 +760,7 @@ module ard_ddrc
   logic [3:0]                    rd_beats;
   dec_report_t                   dec_report;    // one report per decoded line
   dev_mark_t                     dev_mark;      // devices marked failed, to the decoder
+  logic [CFG.LINE_W-1:0]         dec_data;      // corrected line of the report
 
   ard_wrpath #(
     .CFG(CFG)
@@ -850,6 +885,8 @@ module ard_ddrc
     dec_report.syndrome = err_syndrome;
   end
 
+  assign dec_data = '0;
+
   ard_errlog #(
     .CFG(CFG)
   ) u_errlog (
@@ -875,6 +912,52 @@ module ard_ddrc
     .o_fault_dev_mark (errlog_fault_dev_mark),
     .o_irq_elog       (errlog_irq_elog),
     .o_irq_dev_mark   (errlog_irq_dev_mark)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Patrol and demand scrub, ECC initialization
+  // ---------------------------------------------------------------------------------------------
+  reg_data_t                     scrub_unit_rdata;
+  logic                          scrub_irq_done;
+  logic                          scrub_irq_ecc_init_done;
+  logic                          scrub_fault_ue;
+
+  ard_scrub #(
+    .CFG(CFG)
+  ) u_scrub (
+    .i_clk               (i_clk),
+    .i_rst_n             (rst_n),
+    .i_demand_scrub_en   (cfg.ecc.demand_scrub_en),
+    .i_rank_en           (cfg.dfi.rank_en),
+    .i_reg_wr_valid      (reg_wr_valid),
+    .i_reg_wr_addr       (reg_wr_addr),
+    .i_reg_wr_data       (reg_wr_data),
+    .i_reg_wr_strb       (reg_wr_strb),
+    .i_ureg_addr         (ureg_addr),
+    .o_reg_rdata         (scrub_unit_rdata),
+    .i_dec_report        (dec_report),
+    .i_dec_data          (dec_data),
+    .o_rd_valid          (scrub_rd_valid),
+    .i_rd_ready          (scrub_rd_ready),
+    .o_rd_addr           (scrub_rd_addr),
+    .o_rd_addr_par       (scrub_rd_addr_par),
+    .o_mw_valid          (mw_valid),
+    .i_mw_ready          (mw_ready),
+    .o_mw_addr           (mw_addr),
+    .o_mw_addr_par       (mw_addr_par),
+    .o_mw_data           (mw_data),
+    .o_mw_par            (mw_par),
+    .o_mw_poison         (mw_poison),
+    .o_mw_weak           (mw_weak),
+    .o_port_hold         (port_hold),
+    .i_mw_drop           (mw_drop),
+    .i_wq_valid          (wq_valid),
+    .i_wq_addr           (wq_addr),
+    .i_snoop_valid       (wr_snoop_valid),
+    .i_snoop_addr        (wr_snoop_addr),
+    .o_irq_scrub_done    (scrub_irq_done),
+    .o_irq_ecc_init_done (scrub_irq_ecc_init_done),
+    .o_fault_scrub_ue    (scrub_fault_ue)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -907,10 +990,7 @@ module ard_ddrc
   assign ureg_rdata = cim_reg_rdata | refresh_reg_rdata | scrub_reg_rdata | safety_reg_rdata;
 
   // Scrub-unit registers: the error log's, and the patrol scrub's (reset values until built).
-  assign scrub_reg_rdata = errlog_reg_rdata
-                         | (((ureg_addr >= REG_SCRUB_CTRL) &&
-                             !(scrub_reg_access(ureg_addr) inside {ACC_NONE, ACC_WO}))
-                            ? scrub_reg_reset(ureg_addr) : '0);
+  assign scrub_reg_rdata = errlog_reg_rdata | scrub_unit_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // Interfaces of units not yet built, held idle (listed in README.md): their registers read as
@@ -926,6 +1006,8 @@ module ard_ddrc
     unit_irq = '0;
     unit_irq[IRQ_ELOG-NUM_EVENT_IRQ]     = errlog_irq_elog;
     unit_irq[IRQ_DEV_MARK-NUM_EVENT_IRQ] = errlog_irq_dev_mark;
+    unit_irq[IRQ_SCRUB_DONE-NUM_EVENT_IRQ]    = scrub_irq_done;
+    unit_irq[IRQ_ECC_INIT_DONE-NUM_EVENT_IRQ] = scrub_irq_ecc_init_done;
   end
   assign o_dfi_init_start       = 1'b0;
   assign o_dfi_ctrlupd_req      = 1'b0;
