@@ -599,13 +599,21 @@ pin (0), of a device (1), folded address (2), CA parity (3), write CRC (4), writ
 (5), port parity (6), monitor rule (7), timing-copy parity (8). The refresh manager and the
 injection points are not yet built; the fields are stored and drive ``o_cfg``.
 
-Registers of units not yet built
-================================
+Error log, device marks and scrub
+=================================
 
-These registers read as their reset value and ignore writes until their units are built.
+Owned by ``ard_errlog`` and ``ard_scrub`` (doc/units/scrub.rst). Record classes
+(ELOG_*_INFO[3:0], and the bit of ELOG_IRQ_STATUS / ELOG_IRQ_ENABLE): 1 CE, 2 ADDR, 3 POISON,
+4 UE (decoder), 5 write-buffer SEC-DED single, 6 write-buffer SEC-DED double, 7 parity at the
+encoder, 8 AXI parity at a port, 9 CA-parity ALERT_n, 10 write-CRC ALERT_n, 11 command-monitor
+violation, 12 device marked by its CE counter, 13 missing or extra read-data valid. Sources
+(ELOG_*_INFO[5:4]): 0 port read (port and reorder slot; the AXI ID is not carried to the
+decoder), 1 RMW read, 2 patrol-scrub read, 3 not a decoded line. Only classes 1..4 carry an
+address, syndromes and positions; class 12 carries the device; class 8 the port. Records read
+as 0 until written.
 
-Fault collector and error log (not yet built)
-----------------------------------------------
+Error log
+---------
 
 .. list-table::
    :header-rows: 1
@@ -616,69 +624,129 @@ Fault collector and error log (not yet built)
      - access
      - reset
      - fields
-   * - 0x800
-     - FAULT_STATUS
-     - W1C
-     - 0x00000000
-     - [0] CE, [1] UE, [2] fatal (W1C, sticky)
-   * - 0x804
-     - FAULT_ENABLE
-     - RW
-     - 0x00000007
-     - [0] CE, [1] UE, [2] fatal output enables
    * - 0x820
      - ELOG_FIRST_ADDR
      - RO
      - 0x00000000
-     - line address of the first logged error
+     - expected line address of the first record
    * - 0x824
      - ELOG_FIRST_SYN0
      - RO
      - 0x00000000
-     - syndrome symbols S1..S4 ([7:0] S1)
+     - syndromes S1..S4 ([7:0] S1), expected address folded
    * - 0x828
      - ELOG_FIRST_SYN1
      - RO
      - 0x00000000
-     - syndrome symbols S5..S8
+     - syndromes S5..S8
    * - 0x82C
      - ELOG_FIRST_INFO
      - RO
      - 0x00000000
-     - [2:0] error class, [12:8] device, [22:16] pin, [31] valid
+     - [3:0] class, [5:4] source, [7:6] port, [12:8] device, [13] device valid, [14] last decode of the read, [15] a mark was used, [22:16] lowest error code position, [27:24] retry, [31] valid
    * - 0x830
      - ELOG_LAST_ADDR
      - RO
      - 0x00000000
-     - line address of the latest logged error
+     - as ELOG_FIRST_ADDR, latest record
    * - 0x834
      - ELOG_LAST_SYN0
      - RO
      - 0x00000000
-     - syndrome symbols S1..S4
+     - as ELOG_FIRST_SYN0, latest record
    * - 0x838
      - ELOG_LAST_SYN1
      - RO
      - 0x00000000
-     - syndrome symbols S5..S8
+     - as ELOG_FIRST_SYN1, latest record
    * - 0x83C
      - ELOG_LAST_INFO
      - RO
      - 0x00000000
-     - [2:0] error class, [12:8] device, [22:16] pin, [31] valid
+     - as ELOG_FIRST_INFO, latest record
    * - 0x840
      - ELOG_OVERFLOW
      - RO
      - 0x00000000
-     - [31:0] errors not logged since the last clear
+     - [31:0] errors not kept in a record since the clear (saturating)
    * - 0x844
      - ELOG_CTRL
      - WO
      - 0x00000000
-     - [0] clear the log (WO)
+     - [0] clear both records and the overflow count
+   * - 0x848
+     - ELOG_FIRST_ADDR_RX
+     - RO
+     - 0x00000000
+     - reconstructed received line address (ADDR, POISON; else the expected one)
+   * - 0x84C
+     - ELOG_FIRST_POS0
+     - RO
+     - 0x00000000
+     - error code positions 31..0 (bit p: position p; CB0..CB7 at 0..7, DQi at 8+i, address symbols above the data)
+   * - 0x850
+     - ELOG_FIRST_POS1
+     - RO
+     - 0x00000000
+     - error code positions 63..32
+   * - 0x854
+     - ELOG_FIRST_POS2
+     - RO
+     - 0x00000000
+     - [11:0] error code positions 75..64
+   * - 0x858
+     - ELOG_FIRST_TIME
+     - RO
+     - 0x00000000
+     - controller cycle of the record (32-bit, wrapping, from reset)
+   * - 0x85C
+     - ELOG_FIRST_SRC
+     - RO
+     - 0x00000000
+     - [5:0] reorder slot of a port read, [13:8] read-queue entry
+   * - 0x860
+     - ELOG_LAST_ADDR_RX
+     - RO
+     - 0x00000000
+     - as ELOG_FIRST_ADDR_RX, latest record
+   * - 0x864
+     - ELOG_LAST_POS0
+     - RO
+     - 0x00000000
+     - as ELOG_FIRST_POS0, latest record
+   * - 0x868
+     - ELOG_LAST_POS1
+     - RO
+     - 0x00000000
+     - as ELOG_FIRST_POS1, latest record
+   * - 0x86C
+     - ELOG_LAST_POS2
+     - RO
+     - 0x00000000
+     - as ELOG_FIRST_POS2, latest record
+   * - 0x870
+     - ELOG_LAST_TIME
+     - RO
+     - 0x00000000
+     - as ELOG_FIRST_TIME, latest record
+   * - 0x874
+     - ELOG_LAST_SRC
+     - RO
+     - 0x00000000
+     - as ELOG_FIRST_SRC, latest record
+   * - 0x878
+     - ELOG_IRQ_STATUS
+     - W1C
+     - 0x00000000
+     - [13:1] one bit per class, set by every error of the class (logged or not)
+   * - 0x87C
+     - ELOG_IRQ_ENABLE
+     - RW
+     - 0x00003FFE
+     - [13:1] classes whose errors pulse IRQ_ELOG
 
-Device CE counters and marks (not yet built)
----------------------------------------------
+Device CE counters and marks
+----------------------------
 
 .. list-table::
    :header-rows: 1
@@ -693,7 +761,7 @@ Device CE counters and marks (not yet built)
      - DEV_CE_CNT0
      - RO
      - 0x00000000
-     - devices 0..3, 8 bits each ([7:0] device 0), saturating
+     - CE counters of devices 0..3 of rank DEV_CE_SEL, 8 bits each ([7:0] device 0), saturating
    * - 0x884
      - DEV_CE_CNT1
      - RO
@@ -714,11 +782,132 @@ Device CE counters and marks (not yet built)
      - RO
      - 0x00000000
      - devices 16..17 (server-rdimm has 18 x4 devices, automotive-x8 5 x8 devices)
+   * - 0x894
+     - DEV_CE_SEL
+     - RW
+     - 0x00000000
+     - [1:0] rank whose counters DEV_CE_CNT0..4 show
+   * - 0x898
+     - DEV_CE_LEAK
+     - RW
+     - 0x00000000
+     - [31:0] every counter above 0 loses one every DEV_CE_LEAK x 1024 cycles (0: never)
+   * - 0x89C
+     - DEV_CE_CTRL
+     - WO
+     - 0x00000000
+     - [0] clear the counters of every rank
    * - 0x8A0
      - DEV_MARK
      - RW
      - 0x00000000
-     - [17:0] marked (failed) devices; software may set or clear a mark
+     - [17:0] marked (failed) devices, bit d: device d; software may set or clear marks; a write that would leave more marks than the configuration's (two at x4, one at x8) is refused and sets DEV_MARK_STATUS[16]
+   * - 0x8A4
+     - DEV_MARK_STATUS
+     - RO
+     - 0x02000000 / 0x01000000
+     - [4:0] device of mark 0, [7] mark 0 valid, [12:8] device of mark 1, [15] mark 1 valid (x4 only), [16] last DEV_MARK write refused, [17] a threshold crossing found no free mark (both cleared by an accepted DEV_MARK write), [27:24] marks of the configuration
+
+Scrub and ECC initialization
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x940
+     - SCRUB_CTRL
+     - RW
+     - 0x00000000
+     - [0] patrol scrub on, [1] one pass only (the unit clears [0] at the end of the pass), [2] write UE lines back poisoned (else left as they are)
+   * - 0x944
+     - SCRUB_INTERVAL
+     - RW
+     - 0x00010000
+     - [31:0] cycles between patrol-scrub reads
+   * - 0x948
+     - SCRUB_STATUS
+     - RO
+     - 0x00000000
+     - [31:0] completed patrol passes
+   * - 0x94C
+     - SCRUB_START
+     - RW
+     - 0x00000000
+     - line address of the first corner of the range ([6:0] column, [24:7] row, [28:25] bank {BG, BA}; rank bits ignored)
+   * - 0x950
+     - SCRUB_END
+     - RW
+     - 0x1FFFFFFF
+     - line address of the last corner of the range (same fields)
+   * - 0x954
+     - SCRUB_RANKS
+     - RW
+     - 0x0000000F
+     - [3:0] ranks walked (populated ranks only)
+   * - 0x958
+     - SCRUB_INFO
+     - RO
+     - 0x00000000
+     - [0] patrol running, [1] pass end pending, [2] ECC initialization busy, [3] ECC initialization done (cleared by the next start), [4] patrol lines in flight, [5] write-back entries full
+   * - 0x95C
+     - SCRUB_CUR
+     - RO
+     - 0x00000000
+     - line address at the walker (next patrol read or fill line)
+   * - 0x960
+     - SCRUB_WB_CNT
+     - RO
+     - 0x00000000
+     - [15:0] write-backs granted, [31:16] write-backs dropped for a newer write (saturating)
+   * - 0x964
+     - SCRUB_ERR_CNT
+     - RO
+     - 0x00000000
+     - [15:0] CE lines, [31:16] UE lines found by the patrol (saturating)
+   * - 0x968
+     - ECC_INIT_CTRL
+     - WO
+     - 0x00000000
+     - [0] start the ECC initialization fill of the range SCRUB_START .. SCRUB_END, SCRUB_RANKS
+   * - 0x970
+     - SCRUB_DEMAND_CNT
+     - RO
+     - 0x00000000
+     - [15:0] demand-scrub write-backs scheduled, [31:16] skipped for want of a free entry (saturating)
+
+Registers of units not yet built
+================================
+
+These registers read as their reset value and ignore writes until their units are built.
+
+Fault collector (not yet built)
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x800
+     - FAULT_STATUS
+     - W1C
+     - 0x00000000
+     - [0] CE, [1] UE, [2] fatal (W1C, sticky)
+   * - 0x804
+     - FAULT_ENABLE
+     - RW
+     - 0x00000007
+     - [0] CE, [1] UE, [2] fatal output enables
 
 Command monitor, ALERT_n and replay (not yet built)
 ---------------------------------------------------
@@ -767,34 +956,6 @@ Command monitor, ALERT_n and replay (not yet built)
      - RW
      - 0x00000400
      - [15:0] cycles for ALERT_n to rise during recovery
-
-Scrub (not yet built)
----------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0x940
-     - SCRUB_CTRL
-     - RW
-     - 0x00000000
-     - [0] patrol scrub on, [1] demand-scrub write-back on
-   * - 0x944
-     - SCRUB_INTERVAL
-     - RW
-     - 0x00010000
-     - [31:0] cycles between patrol-scrub reads
-   * - 0x948
-     - SCRUB_STATUS
-     - RO
-     - 0x00000000
-     - [31:0] completed patrol passes
 
 DFI sequencer and handshake timeouts (not yet built)
 ----------------------------------------------------

@@ -61,6 +61,10 @@
 #define ARD_IRQ_ENC_PAR            (1u << 5)
 #define ARD_IRQ_PORT_PAR           (1u << 6)
 #define ARD_IRQ_RD_VALID           (1u << 7)
+#define ARD_IRQ_ELOG               (1u << 9)
+#define ARD_IRQ_DEV_MARK           (1u << 10)
+#define ARD_IRQ_SCRUB_DONE         (1u << 11)
+#define ARD_IRQ_ECC_INIT_DONE      (1u << 12)
 #define ARD_IRQ_ALL                0x000000FFu
 #define ARD_NUM_IRQ                8u
 
@@ -241,36 +245,86 @@
 #define ARD_FAULT_UE                    (1u << 1)
 #define ARD_FAULT_FATAL                 (1u << 2)
 
-/* Error log: first entry and latest entry */
-#define ARD_REG_ELOG_FIRST_ADDR         0x820u
-#define ARD_REG_ELOG_FIRST_SYN0         0x824u
-#define ARD_REG_ELOG_FIRST_SYN1         0x828u
+/* Error log: first record since the clear and latest record */
+#define ARD_REG_ELOG_FIRST_ADDR         0x820u /* expected line address */
+#define ARD_REG_ELOG_FIRST_SYN0         0x824u /* S1..S4, [7:0] S1 */
+#define ARD_REG_ELOG_FIRST_SYN1         0x828u /* S5..S8 */
 #define ARD_REG_ELOG_FIRST_INFO         0x82Cu
 #define ARD_REG_ELOG_LAST_ADDR          0x830u
 #define ARD_REG_ELOG_LAST_SYN0          0x834u
 #define ARD_REG_ELOG_LAST_SYN1          0x838u
 #define ARD_REG_ELOG_LAST_INFO          0x83Cu
-#define ARD_ELOG_INFO_CLASS_MASK        0x00000007u
+#define ARD_ELOG_INFO_CLASS_MASK        0x0000000Fu
 #define ARD_ELOG_INFO_CLASS_SHIFT       0u
+#define ARD_ELOG_INFO_SRC_MASK          0x00000030u
+#define ARD_ELOG_INFO_SRC_SHIFT         4u
+#define ARD_ELOG_INFO_PORT_MASK         0x000000C0u
+#define ARD_ELOG_INFO_PORT_SHIFT        6u
 #define ARD_ELOG_INFO_DEVICE_MASK       0x00001F00u
 #define ARD_ELOG_INFO_DEVICE_SHIFT      8u
-#define ARD_ELOG_INFO_PIN_MASK          0x007F0000u
+#define ARD_ELOG_INFO_DEVICE_VALID      (1u << 13)
+#define ARD_ELOG_INFO_LAST              (1u << 14) /* the read retired with this decode */
+#define ARD_ELOG_INFO_MARK_USED         (1u << 15)
+#define ARD_ELOG_INFO_PIN_MASK          0x007F0000u /* lowest error code position */
 #define ARD_ELOG_INFO_PIN_SHIFT         16u
+#define ARD_ELOG_INFO_RETRY_MASK        0x0F000000u
+#define ARD_ELOG_INFO_RETRY_SHIFT       24u
 #define ARD_ELOG_INFO_VALID             (1u << 31)
 #define ARD_REG_ELOG_OVERFLOW           0x840u
 #define ARD_REG_ELOG_CTRL               0x844u /* WO */
 #define ARD_ELOG_CTRL_CLEAR             (1u << 0)
-/* Error classes (ELOG_*_INFO[2:0]) */
+#define ARD_REG_ELOG_FIRST_ADDR_RX      0x848u /* reconstructed received address */
+#define ARD_REG_ELOG_FIRST_POS(k)       (0x84Cu + 4u * (uint32_t)(k)) /* positions 32k.. */
+#define ARD_REG_ELOG_FIRST_TIME         0x858u /* controller cycles */
+#define ARD_REG_ELOG_FIRST_SRC          0x85Cu
+#define ARD_REG_ELOG_LAST_ADDR_RX       0x860u
+#define ARD_REG_ELOG_LAST_POS(k)        (0x864u + 4u * (uint32_t)(k))
+#define ARD_REG_ELOG_LAST_TIME          0x870u
+#define ARD_REG_ELOG_LAST_SRC           0x874u
+#define ARD_ELOG_SRC_SLOT_MASK          0x0000003Fu /* reorder slot of a port read */
+#define ARD_ELOG_SRC_QIDX_MASK          0x00003F00u /* read-queue entry */
+#define ARD_ELOG_SRC_QIDX_SHIFT         8u
+#define ARD_REG_ELOG_IRQ_STATUS         0x878u /* W1C, one bit per class */
+#define ARD_REG_ELOG_IRQ_ENABLE         0x87Cu
+/* Record classes (ELOG_*_INFO[3:0], bit of ELOG_IRQ_STATUS/ENABLE) */
 #define ARD_ERR_NONE                    0u
 #define ARD_ERR_CE                      1u
 #define ARD_ERR_ADDR                    2u
 #define ARD_ERR_POISON                  3u
 #define ARD_ERR_UE                      4u
+#define ARD_ERR_WBUF_CE                 5u
+#define ARD_ERR_WBUF_UE                 6u
+#define ARD_ERR_ENC_PAR                 7u
+#define ARD_ERR_PORT_PAR                8u
+#define ARD_ERR_CA_ALERT                9u
+#define ARD_ERR_CRC_ALERT               10u
+#define ARD_ERR_CIM_VIOL                11u
+#define ARD_ERR_DEV_MARK                12u
+#define ARD_ERR_RD_VALID                13u
+/* Record sources (ELOG_*_INFO[5:4]) */
+#define ARD_ELOG_SRC_PORT               0u
+#define ARD_ELOG_SRC_RMW                1u
+#define ARD_ELOG_SRC_SCRUB              2u
+#define ARD_ELOG_SRC_OTHER              3u
 
-/* Device CE counters (4 devices of 8 bits per register) and marks */
+/* Device CE counters (4 devices of 8 bits per register, rank DEV_CE_SEL) and marks */
 #define ARD_REG_DEV_CE_CNT(k)           (0x880u + 4u * (uint32_t)(k)) /* k = 0..4 */
 #define ARD_DEV_CE_SHIFT(d)             (8u * ((uint32_t)(d) & 3u))
-#define ARD_REG_DEV_MARK                0x8A0u
+#define ARD_REG_DEV_CE_SEL              0x894u /* [1:0] rank shown */
+#define ARD_REG_DEV_CE_LEAK             0x898u /* decrement every N x 1024 cycles, 0: off */
+#define ARD_REG_DEV_CE_CTRL             0x89Cu /* WO */
+#define ARD_DEV_CE_CTRL_CLEAR           (1u << 0)
+#define ARD_REG_DEV_MARK                0x8A0u /* bitmap of marked devices */
+#define ARD_REG_DEV_MARK_STATUS         0x8A4u
+#define ARD_DEV_MARK_STATUS_DEV0_MASK   0x0000001Fu
+#define ARD_DEV_MARK_STATUS_VALID0      (1u << 7)
+#define ARD_DEV_MARK_STATUS_DEV1_MASK   0x00001F00u
+#define ARD_DEV_MARK_STATUS_DEV1_SHIFT  8u
+#define ARD_DEV_MARK_STATUS_VALID1      (1u << 15)
+#define ARD_DEV_MARK_STATUS_REFUSED     (1u << 16)
+#define ARD_DEV_MARK_STATUS_NO_FREE     (1u << 17)
+#define ARD_DEV_MARK_STATUS_MAX_MASK    0x0F000000u
+#define ARD_DEV_MARK_STATUS_MAX_SHIFT   24u
 
 /* Command integrity monitor, ALERT_n and replay */
 #define ARD_REG_CIM_CTRL                0x8C0u
@@ -286,12 +340,29 @@
 #define ARD_REG_ALERT_LIMIT             0x908u
 #define ARD_REG_ALERT_TIMEOUT           0x90Cu
 
-/* Scrub */
+/* Patrol scrub and ECC initialization */
 #define ARD_REG_SCRUB_CTRL              0x940u
 #define ARD_SCRUB_CTRL_PATROL           (1u << 0)
-#define ARD_SCRUB_CTRL_DEMAND_WB        (1u << 1)
-#define ARD_REG_SCRUB_INTERVAL          0x944u
-#define ARD_REG_SCRUB_STATUS            0x948u
+#define ARD_SCRUB_CTRL_ONCE             (1u << 1)
+#define ARD_SCRUB_CTRL_POISON_UE        (1u << 2)
+#define ARD_REG_SCRUB_INTERVAL          0x944u /* cycles between patrol reads */
+#define ARD_REG_SCRUB_STATUS            0x948u /* completed passes */
+#define ARD_REG_SCRUB_START             0x94Cu /* line address of the first corner */
+#define ARD_REG_SCRUB_END               0x950u /* line address of the last corner */
+#define ARD_REG_SCRUB_RANKS             0x954u /* [3:0] ranks walked */
+#define ARD_REG_SCRUB_INFO              0x958u
+#define ARD_SCRUB_INFO_PATROL_RUN       (1u << 0)
+#define ARD_SCRUB_INFO_PASS_END         (1u << 1)
+#define ARD_SCRUB_INFO_INIT_BUSY        (1u << 2)
+#define ARD_SCRUB_INFO_INIT_DONE        (1u << 3)
+#define ARD_SCRUB_INFO_PATROL_WB        (1u << 4)
+#define ARD_SCRUB_INFO_WB_FULL          (1u << 5)
+#define ARD_REG_SCRUB_CUR               0x95Cu /* walker position */
+#define ARD_REG_SCRUB_WB_CNT            0x960u /* [15:0] sent, [31:16] dropped */
+#define ARD_REG_SCRUB_ERR_CNT           0x964u /* [15:0] CE lines, [31:16] UE lines */
+#define ARD_REG_ECC_INIT_CTRL           0x968u /* WO */
+#define ARD_ECC_INIT_CTRL_START         (1u << 0)
+#define ARD_REG_SCRUB_DEMAND_CNT        0x970u /* [15:0] scheduled, [31:16] skipped */
 
 /* DFI sequencer: initialization list and handshake timeouts */
 #define ARD_REG_INIT_CTRL               0xA00u

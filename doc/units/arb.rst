@@ -39,6 +39,19 @@ Interfaces
 * Forwarding: ``o_fwd_*`` registered, one request per pulse; ``i_fwd_done`` pulses once per
   request, in request order. ``o_fwd_event`` pulses with every ``o_fwd_valid``.
 
+* Maintenance writes (``i_mw_*``, ``o_mw_ready``): one whole line per grant from the scrub
+  unit (write-backs, ECC initialization fill), with byte parity, address parity and poison.
+  ``o_mw_ready`` is the grant (one cycle). It is granted instead of the ports when no port
+  request is eligible, while ``i_port_hold`` is high (the ports then get no grant at all), or
+  once it has waited 15 cycles; it takes a write-buffer operation credit like a port write.
+  A weak write (``i_mw_weak``, the scrub write-back) yields to every write it meets: in stage D
+  a weak write whose ``wr_cand`` is not empty (a same-line write in the queue or completed in
+  stage D ahead of it) is dropped (``o_mw_drop``), its credit returns in the same cycle and it
+  holds no candidate. A strong write (the fill) is a write like any port write.
+* Write snoop (``o_wr_snoop_valid``, ``o_wr_snoop_addr``): every insert or merge of stage D,
+  with its line address, combinational; the scrub unit compares it with its pending
+  write-backs (doc/units/scrub.rst, "Write-back ordering").
+
 Assumptions on the neighbours (the unit testbench models them so): a queue insert or merge is
 visible in ``i_rq_*`` / ``i_wq_*`` in the next cycle; ``i_wq_issued`` includes the issue in the
 scheduler's output register; the write queue clears ``i_wq_youngest`` of the superseded entry
@@ -204,5 +217,7 @@ Not yet built or weak
 * Reset under traffic was not exercised (all control state has a synchronous reset).
 * A read-queue entry inserted by the RMW or scrub path after a write's compare is not added to
   that write's ``rd_wait`` (the write already waits for the older write that owns the RMW read;
-  scrub ordering is the scrub unit's).
+  scrub ordering is the scrub unit's: a write-back is dropped on any same-line write).
+* The maintenance-write port was added after the scratch benches ran; it is exercised by the
+  top-level scrub test only.
 * Not synthesized; the timing above is an estimate.

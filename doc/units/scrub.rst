@@ -1,0 +1,175 @@
+=====================================================
+Scrub, error log, device marks (rtl/scrub)
+=====================================================
+
+``ard_errlog`` records the errors of the block and keeps the device marks that switch the
+decoder to its erasure path; ``ard_scrub`` runs the patrol scrub, the demand-scrub write-back
+and the ECC initialization fill. Registers: doc/registers.rst, "Error log, device marks and
+scrub". Specification: the architecture page, sections "Errors and faults" and "Request flow
+and ordering".
+
+Files
+=====
+
+===================  ===========================================================================
+module               function
+===================  ===========================================================================
+``ard_errlog``       input registers, record selection, first and latest record, overflow,
+                     per-class status, enable and IRQ_ELOG, read multiplexer
+``ard_errlog_dev``   per-rank device CE counters, leak, threshold, DEV_MARK bitmap, ``dev_mark``
+``ard_scrub``        registers, patrol rate and pass, ECC initialization, maintenance-write
+                     port, counters, IRQ_SCRUB_DONE and IRQ_ECC_INIT_DONE
+``ard_scrub_walk``   range walker shared by the patrol and the fill
+``ard_scrub_wb``     write-back entries and the write snoop
+===================  ===========================================================================
+
+Interfaces
+==========
+
+* Decoder report ``dec_report`` (``dec_report_t``) and corrected line ``dec_data``: taken in
+  every cycle, never backpressured; both units register them first.
+* ``dev_mark`` (``dev_mark_t``) to ``ard_rdret``: registered; the lowest set bit of DEV_MARK is
+  mark 0, the next one mark 1.
+* Patrol read insert ``scrub_rd_valid`` / ``scrub_rd_ready`` into ``ard_rdq``'s maintenance
+  insert port with ``RD_KIND_SCRUB``. ``ard_ddrc`` gives the port to the RMW read first (a
+  partial write waits on it); ready = ``o_mnt_scrub_ok`` and no RMW insert in the cycle.
+* Maintenance-write port of ``ard_arb`` (``i_mw_*``, ``o_mw_ready``): one whole line per grant
+  with its byte parity and address parity, ``i_mw_poison`` and ``i_mw_weak``; ``i_port_hold``
+  stops every port grant; ``o_mw_drop`` reports a weak write dropped at the decide stage.
+* Write snoop ``o_wr_snoop_valid`` / ``o_wr_snoop_addr`` of ``ard_arb``: every write inserted
+  into or merged with the write queue, with its line address, in the cycle of stage D; the write
+  queue's ``o_valid`` / ``o_addr`` for the compare at the start of a window.
+* Error pulses: ``wbuf_ce``, ``wbuf_ue``, ``enc_par_err``, ``port_par_err`` (per port),
+  ``rd_valid_err``; the monitor's ``cim_fault_ca_alert``, ``cim_fault_crc_alert``,
+  ``cim_fault_cim_viol`` are declared in ``ard_ddrc`` and held at 0 until the monitor drives
+  them. ``errlog_fault_dev_mark`` and ``scrub_fault_ue`` are pulses for the fault collector.
+
+Error log
+=========
+
+Cycle 1 registers the report (kept only with a class other than NONE) and the pulses. Cycle 2
+picks one error: the decoder report, then device mark, write-buffer double, encoder parity,
+port parity, monitor, CA alert, CRC alert, read valid, write-buffer single. The record (class,
+source, port, reorder slot, read-queue entry, retry, last, marks used, device, expected and
+reconstructed address, syndromes, error positions, 32-bit cycle stamp) goes to the first record
+if that is empty, and always to the latest record. ELOG_OVERFLOW counts the errors that no
+record keeps: every error of the cycle but the picked one, and the latest record each time it
+is overwritten while it is not also the first. Every class present in the cycle sets its
+ELOG_IRQ_STATUS bit; IRQ_ELOG pulses in cycle 3 if one of them is enabled. Each retry's report
+of a read is logged with its retry number. The source of a port read is the port and the
+reorder slot: the AXI ID does not travel with the read past the port.
+
+Device CE counters and marks
+============================
+
+A CE report counts in the counter of (rank of the expected address, ``err_dev``) unless that
+device is marked. A counter that reaches ``ecc.ce_threshold`` (0: never) requests a mark; the
+request waits in a register for a cycle without a DEV_MARK write, then sets the device's bit if
+fewer than the configuration's marks are set (else DEV_MARK_STATUS[17]). A new mark pulses
+``errlog_fault_dev_mark`` and IRQ_DEV_MARK and is logged (class 12). Marks apply to all ranks,
+as ``dev_mark_t`` has no rank: an erased healthy symbol costs correction capacity, not
+correctness. The leak decrements every nonzero counter every DEV_CE_LEAK x 1024 cycles.
+
+Patrol scrub
+============
+
+The walker covers the box between SCRUB_START and SCRUB_END: column fastest, then bank
+{BG, BA}, then row, then the ranks of SCRUB_RANKS (and populated). Each field counts up with
+wrap-around until it equals its end value. A token is set every SCRUB_INTERVAL cycles; with a
+token, a free write-back entry and no entry already holding the line, the read is inserted and
+the entry allocated. The report of a scrub read with ``last`` set decides: CE, write the
+corrected line back; UE, write it back poisoned when SCRUB_CTRL[2] is set, else leave it; NONE,
+ADDR, POISON: nothing. After the last line of the range, no read is inserted until every patrol
+entry is free; then SCRUB_STATUS counts the pass and IRQ_SCRUB_DONE pulses (with SCRUB_CTRL[1]
+the patrol then stops). The scheduler serves scrub reads at its lowest priority; the
+reservation of ``sched.rsv_scrub`` read-queue entries keeps port reads from starving them.
+
+Demand scrub
+============
+
+With ``ecc.demand_scrub_en``, the report of a corrected port read allocates an entry with the
+corrected line (skipped and counted in SCRUB_DEMAND_CNT when all entries are in use). RMW reads
+need no write-back: the merged line is re-encoded anyway.
+
+Write-back ordering
+===================
+
+A write-back carries data read at some time in the past; any write to the line after that
+read is newer and must win. Each entry opens an ordering window: for a patrol read at its
+insertion into the read queue (cycle S), for a demand write-back at the registered report
+(S = report + 1). In cycle S the line is compared with every valid write-queue entry and with
+the write the arbiter inserts or merges in S; from S + 1 with every such write (the snoop),
+until the write-back is granted. A match sets the entry's hit bit, and an entry with hit is
+dropped, never sent. After the grant, the arbiter's CAM and bypass see every write ahead of the
+write-back in grant order, and a weak write that finds any same-line write (queued, or
+completing stage D while it is in stages C or R) is dropped there. Writes granted after it are
+ordered behind it by the arbiter's usual rules (merge with newer bytes winning, supersede,
+wait vectors).
+
+Why no newer write is lost:
+
+* A write *W* that reaches the write queue before S and is still there in S is found by the
+  compare in S. One that retired before S has written the DRAM before S.
+* A patrol read is issued after S, so it sees the DRAM after every write retired before S.
+* A demand write-back's read was a port read: the arbiter forwards a read that finds a
+  same-line write entry, so a read from the DRAM had no older write in the queue at its
+  compare, and every later same-line write was inserted with a wait on the read's queue entry.
+  That entry retires with the report, so such a write is still in the write queue (unissued) or
+  in the arbiter in S: found by the compare or by the snoop.
+* A write that reaches stage D between S and the write-back's grant is seen by the snoop.
+* A write that is ahead of the write-back in the arbiter at the grant reaches the queue before
+  the write-back's compare (or completes stage D during it, caught by the bypass); the write
+  cannot retire before that compare, since it has not been issued. The arbiter drops the
+  write-back.
+
+A write-back therefore reaches the write queue only if no write to its line was in the write
+queue at any time from S on, so its data is the line's latest content. Dropping is always
+safe: the line is left with its correctable error for the next pass. Assertions check that an
+entry with hit never requests, that a weak write never merges, and that a dropped write sends
+no write-buffer operation.
+
+The maintenance write is granted when no port request is eligible, while the ports are held,
+or after it has waited 15 cycles, so port traffic cannot starve it. It takes a write-buffer
+operation credit like a port write; a drop returns the credit in the same cycle.
+
+ECC initialization
+==================
+
+ECC_INIT_CTRL[0] loads the walker with the scrub range and holds every port grant
+(``i_port_hold``). From the next cycle each grant of the maintenance-write port takes one zero
+line (a strong write: like a port write, it merges with or supersedes older queued writes); the
+encoder folds the line address, so each line gets a valid codeword. After the last line is
+granted the hold is released, SCRUB_INFO[3] is set and IRQ_ECC_INIT_DONE pulses. The fill
+writes are then in the write queue or behind; later reads forward from them or wait by the
+arbiter's rules. The patrol pauses during the fill and restarts from the first line.
+
+Latency and timing
+==================
+
+Report to write-back request: 2 cycles. Patrol insert: the cycle after the token. The longest
+paths are expected in the compare at the start of a window (write-queue addresses, 64 x 32-bit
+equality, OR into the entry's hit bit) and the 4:1 line multiplexer into the arbiter's grant
+stage payload; see doc/units/synthesis.rst for the measured figures.
+
+Verification
+============
+
+Top-level test ``scrub`` (dv/tests/ard_test_scrub.svh, both configurations): software device
+marking through DEV_MARK and DEV_MARK_STATUS (accepted, refused, cleared); ECC initialization
+of 128 lines, each checked in the device model's storage with the C++ model's codec (clean
+codeword of zero data at its line address); a port write stored with one pin symbol corrupted
+by INJ_CTRL (once), then one patrol pass, which must count one CE line and one write-back, log
+a CE of a scrub read at the line, and leave a clean codeword of the written data (checked
+directly and by the end-of-test storage check). See the results and known issues in
+doc/testplan.rst and dv/tests/known_issues.txt.
+
+Not yet built or weak
+=====================
+
+* A full pass in a programmed time (SCRUB_CTRL rate from a pass time) is not built; software
+  sets SCRUB_INTERVAL from the line count of the range.
+* Injection: the write path's kinds (pin, device, folded address, write CRC, write-buffer bits)
+  are unchanged; the address match, the n-th command selection and port-parity injection are
+  not built.
+* Marks are channel-wide, not per rank (``dev_mark_t``).
+* The patrol takes one line per SCRUB_INTERVAL and at most four lines in flight.
