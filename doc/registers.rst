@@ -592,12 +592,31 @@ ECC, refresh, injection (ecc, refr, inject)
      - INJ_CTRL
      - RW
      - 0x00000000
-     - [0] enable, [1] once, [7:4] kind, [14:8] pin, [20:16] device, [31:24] pattern
+     - [0] enable, [1] once, [2] address match, [7:4] kind, [14:8] pin, [20:16] device,
+       [31:24] pattern
+   * - 0x444
+     - INJ_ADDR
+     - RW
+     - 0x00000000
+     - [30:0] line address of the address match (write-path kinds 0, 1, 2, 4)
+   * - 0x448
+     - INJ_SKIP
+     - RW
+     - 0x00000000
+     - [15:0] eligible writes (write buffer: rows; port parity: W beats) passed over after
+       a rising edge of enable before the first injection
 
 Injection kinds (INJ_CTRL[7:4]) are defined by the units that inject: write data symbol of a
-pin (0), of a device (1), folded address (2), CA parity (3), write CRC (4), write-buffer bit
-(5), port parity (6), monitor rule (7), timing-copy parity (8). The refresh manager and the
-injection points are not yet built; the fields are stored and drive ``o_cfg``.
+pin (0: pattern bit *b* flips beat *b* of pin ``pin``), of a device (1: every pin of device
+``device``), folded address (2: pattern XORed onto address byte ``pin[1:0]`` before the
+encoder), CA parity (3, command monitor), write CRC (4: pattern XORed onto the CRC of device
+``device``), write-buffer bits (5: pattern XORed onto data byte ``pin`` of the row written, after
+its SEC-DED check bits: one bit set gives a corrected error, two a double error), W-channel
+parity at a port (6: the W beat is taken as having a parity error at port ``device``), monitor
+rule (7, command monitor), timing-copy parity (8, command monitor). After a rising edge of
+enable, ``INJ_SKIP`` eligible writes pass, then the next one is corrupted (with once) or every
+following one; with address match only writes to ``INJ_ADDR`` are eligible (kinds 0, 1, 2, 4).
+Kinds 3, 7 and 8 belong to the command monitor, not yet built.
 
 Error log, device marks and scrub
 =================================

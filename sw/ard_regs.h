@@ -218,6 +218,7 @@
 #define ARD_REG_INJ_CTRL                0x440u
 #define ARD_INJ_CTRL_EN                 (1u << 0)
 #define ARD_INJ_CTRL_ONCE               (1u << 1)
+#define ARD_INJ_CTRL_ADDR_MATCH         (1u << 2)
 #define ARD_INJ_CTRL_KIND_MASK          0x000000F0u
 #define ARD_INJ_CTRL_KIND_SHIFT         4u
 #define ARD_INJ_CTRL_PIN_MASK           0x00007F00u
@@ -226,6 +227,8 @@
 #define ARD_INJ_CTRL_DEVICE_SHIFT       16u
 #define ARD_INJ_CTRL_PATTERN_MASK       0xFF000000u
 #define ARD_INJ_CTRL_PATTERN_SHIFT      24u
+#define ARD_REG_INJ_ADDR                0x444u /* line address of the address match */
+#define ARD_REG_INJ_SKIP                0x448u /* [15:0] eligible writes passed over */
 #define ARD_INJ_KIND_DATA_PIN           0u
 #define ARD_INJ_KIND_DATA_DEVICE        1u
 #define ARD_INJ_KIND_ADDR_FOLD          2u

@@ -192,7 +192,9 @@ class ard_reg_model;
     add_reg("REF_ZQ_INTERVAL", 12'h404, 32'd51_200_000, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("REF_PD_IDLE", 12'h408, 32'h0, 32'hffff, 32'hffff_ffff, ACC_RW);
     add_reg("REF_SR_IDLE", 12'h40c, 32'h0, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
-    add_reg("INJ_CTRL", 12'h440, 32'h0, 32'hff1f_7ff3, 32'hffff_ffff, ACC_RW);
+    add_reg("INJ_CTRL", 12'h440, 32'h0, 32'hff1f_7ff7, 32'hffff_ffff, ACC_RW);
+    add_reg("INJ_ADDR", 12'h444, 32'h0, 32'h7fff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("INJ_SKIP", 12'h448, 32'h0, 32'h0000_ffff, 32'hffff_ffff, ACC_RW);
     // Registers of units not yet built: reset value, writes accepted (RO refused), no effect.
     add_reg("FAULT_STATUS", 12'h800, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
     add_reg("FAULT_ENABLE", 12'h804, 32'h7, 32'h0, 32'hffff_ffff, ACC_RW);

@@ -6,7 +6,7 @@
 //    with SCRUB_INFO[3] and IRQ_STATUS[12]; every line of the range must then hold a clean
 //    codeword of zero data at its own line address (decoded by the C++ model's codec).
 // 3. Patrol scrub of that range after one port write that the diagnostic injection (INJ_CTRL,
-//    one pin, once) stored with a corrupted pin symbol: the pass must end (SCRUB_STATUS,
+//    one pin, once, address match) stored with a corrupted pin symbol: the pass must end (SCRUB_STATUS,
 //    IRQ_STATUS[11]), count one CE line and one write-back, log a CE of a scrub read at that
 //    line, and leave a clean codeword of the written data in the device (checked here and by
 //    the end-of-test storage check).
@@ -20,6 +20,8 @@ class ard_test_scrub extends ard_test_base;
   // Register addresses and fields (doc/registers.rst).
   localparam bit [11:0] IRQ_STATUS = 12'h020;
   localparam bit [11:0] INJ_CTRL = 12'h440;
+  localparam bit [11:0] INJ_ADDR = 12'h444;
+  localparam bit [11:0] INJ_SKIP = 12'h448;
   localparam bit [11:0] ELOG_FIRST_ADDR = 12'h820;
   localparam bit [11:0] ELOG_FIRST_INFO = 12'h82C;
   localparam bit [11:0] ELOG_CTRL = 12'h844;
@@ -177,8 +179,11 @@ class ard_test_scrub extends ard_test_base;
     col = $urandom_range(N_COL - 1);
     pin = $urandom_range(NPINS - 1);
     la = line_addr(bank, col);
-    // One write stored with one pin symbol corrupted (a latent correctable error).
-    wr(INJ_CTRL, {8'hff, 3'b000, 5'd0, 1'b0, 7'(pin), 4'd0, 2'b00, 1'b1, 1'b1});
+    // One write stored with one pin symbol corrupted (a latent correctable error): the
+    // injection matches the line address and passes over no write.
+    wr(INJ_ADDR, la);
+    wr(INJ_SKIP, 32'h0);
+    wr(INJ_CTRL, {8'hff, 3'b000, 5'd0, 1'b0, 7'(pin), 4'd0, 1'b0, 1'b1, 1'b1, 1'b1});
     env.drv[0].submit(make_txn(1'b1, 16'h1, axi_addr(bank, col), LINE_BYTES / STRB_W - 1));
     env.drain(drain_cycles);
     env.wait_dram_idle();

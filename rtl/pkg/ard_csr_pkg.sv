@@ -135,11 +135,11 @@ package ard_csr_pkg;
   localparam logic [3:0] INJ_CA_PARITY = 4'd3;  // CA parity (command monitor, not yet built)
   localparam logic [3:0] INJ_CRC = 4'd4;  // write CRC of one device
   localparam logic [3:0] INJ_WBUF = 4'd5;  // write-buffer bits
-  localparam logic [3:0] INJ_PORT_PARITY = 4'd6;  // port parity (not yet built)
+  localparam logic [3:0] INJ_PORT_PARITY = 4'd6;  // W-channel parity at port `device`
   localparam logic [3:0] INJ_MON_RULE = 4'd7;  // monitor rule (not yet built)
   localparam logic [3:0] INJ_TIMING_PARITY = 4'd8;  // timing-copy parity (not yet built)
 
-  // Diagnostic error injection (write path, monitor; later units).
+  // Diagnostic error injection (write path, port, monitor).
   typedef struct packed {
     logic        en;
     logic [3:0]  kind;        // see doc/registers.rst
@@ -147,6 +147,9 @@ package ard_csr_pkg;
     logic [4:0]  device;
     logic [7:0]  pattern;
     logic        once;
+    logic        addr_match;  // write-path kinds: only writes to `addr`
+    line_addr_t  addr;
+    logic [15:0] skip;        // write-path and port kinds: eligible writes passed over first
   } inject_cfg_t;
 
   typedef struct packed {

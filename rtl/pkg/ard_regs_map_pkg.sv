@@ -54,7 +54,9 @@ package ard_regs_map_pkg;
     REG_REF_ZQ_INTERVAL = 12'h404,
     REG_REF_PD_IDLE = 12'h408,
     REG_REF_SR_IDLE = 12'h40C,
-    REG_INJ_CTRL = 12'h440
+    REG_INJ_CTRL = 12'h440,
+    REG_INJ_ADDR = 12'h444,  // line address of the address match
+    REG_INJ_SKIP = 12'h448  // [15:0] eligible writes passed over before the first injection
   } reg_addr_e;
 
   // -------------------------------------------------------------------------------------------
@@ -197,7 +199,8 @@ package ard_regs_map_pkg;
     hit |= in_range(addr, REG_DFI_TPHY_WRLAT, REG_DFI_CTRL);
     hit |= in_range(addr, REG_SCHED_WM, REG_SCHED_RETIRE) || (addr == REG_QOS_CTRL);
     hit |= in_range(addr, REG_QOS_CREDIT_BASE, REG_QOS_CREDIT_LAST) || (addr == REG_ECC_CTRL);
-    hit |= in_range(addr, REG_REF_CTRL, REG_REF_SR_IDLE) || (addr == REG_INJ_CTRL);
+    hit |= in_range(addr, REG_REF_CTRL, REG_REF_SR_IDLE);
+    hit |= in_range(addr, REG_INJ_CTRL, REG_INJ_SKIP);
     // 0x11C lies between the selector registers and the XOR masks and is not mapped.
     return hit && (addr[1:0] == 2'b00) && (addr != 12'h11C);
   endfunction
@@ -340,11 +343,14 @@ package ard_regs_map_pkg;
         REG_INJ_CTRL: begin
           v[0]     = c.inject.en;
           v[1]     = c.inject.once;
+          v[2]     = c.inject.addr_match;
           v[7:4]   = c.inject.kind;
           v[14:8]  = c.inject.pin;
           v[20:16] = c.inject.device;
           v[31:24] = c.inject.pattern;
         end
+        REG_INJ_ADDR: v = c.inject.addr;
+        REG_INJ_SKIP: v[15:0] = c.inject.skip;
         default: v = '0;
       endcase
     end
@@ -432,11 +438,14 @@ package ard_regs_map_pkg;
         REG_INJ_CTRL: begin
           c.inject.en      = v[0];
           c.inject.once    = v[1];
+          c.inject.addr_match = v[2];
           c.inject.kind    = v[7:4];
           c.inject.pin     = v[14:8];
           c.inject.device  = v[20:16];
           c.inject.pattern = v[31:24];
         end
+        REG_INJ_ADDR: c.inject.addr = line_addr_t'(v & 32'h7FFF_FFFF);
+        REG_INJ_SKIP: c.inject.skip = v[15:0];
         default: ;
       endcase
     end

@@ -73,6 +73,10 @@ module ard_port
   input  logic                          i_clk,
   input  logic                          i_rst_n,         // synchronized to i_clk
   input  amap_cfg_t                     i_amap,
+  // verilator lint_off UNUSEDSIGNAL
+  // (the port takes the enable, kind, port, once and skip fields only)
+  input  inject_cfg_t                   i_inject,        // INJ_PORT_PARITY: W parity error
+  // verilator lint_on UNUSEDSIGNAL
   // Read line requests to ard_arb
   output logic                          o_rd_req_valid,
   input  logic                          i_rd_req_ready,
@@ -382,6 +386,10 @@ module ard_port
   logic aw_par_err;
   logic w_par_err;
   logic wr_busy;
+  logic par_inj_en;
+
+  assign par_inj_en = i_inject.en && (i_inject.kind == INJ_PORT_PARITY)
+                   && (int'(i_inject.device) == PORT_IDX);
 
   ard_port_wr #(
     .CFG(CFG)
@@ -389,6 +397,9 @@ module ard_port
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_amap            (i_amap),
+    .i_par_inj_en      (par_inj_en),
+    .i_par_inj_once    (i_inject.once),
+    .i_par_inj_skip    (i_inject.skip),
     .i_aw_valid        (aw_valid),
     .o_aw_ready        (aw_ready),
     .i_aw              (aw_head),

@@ -21,6 +21,10 @@ module ard_port_wr
   input  logic                          i_clk,
   input  logic                          i_rst_n,
   input  amap_cfg_t                     i_amap,
+  // Diagnostic injection of a W parity error (INJ_PORT_PARITY at this port)
+  input  logic                          i_par_inj_en,
+  input  logic                          i_par_inj_once,
+  input  logic [15:0]                   i_par_inj_skip,  // W beats passed over first
   // AW FIFO head
   input  logic                          i_aw_valid,
   output logic                          o_aw_ready,
@@ -159,6 +163,29 @@ module ard_port_wr
   assign o_w_ready = w_fire;
 
   // ---------------------------------------------------------------------------------------------
+  // Diagnostic injection: after `skip` accepted W beats, the next one (with `once`) or every one
+  // is taken as having a parity error, so the checker, the poison and the SLVERR path run.
+  // ---------------------------------------------------------------------------------------------
+  logic        par_inj_armed_r;
+  logic [15:0] par_inj_cnt_r;
+  logic        par_inj_elig;
+  logic        par_inj;
+
+  assign par_inj_elig = w_fire && !w_drop_r && i_par_inj_en && par_inj_armed_r;
+  assign par_inj      = par_inj_elig && (par_inj_cnt_r == i_par_inj_skip);
+
+  always_ff @(posedge i_clk) begin : p_par_inj_regs
+    if (!i_rst_n || !i_par_inj_en) begin
+      par_inj_armed_r <= 1'b1;
+      par_inj_cnt_r   <= '0;
+    end else if (par_inj && i_par_inj_once) begin
+      par_inj_armed_r <= 1'b0;
+    end else if (par_inj_elig && !par_inj) begin
+      par_inj_cnt_r <= par_inj_cnt_r + 16'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Byte lanes, W parity check and merge into the line
   // ---------------------------------------------------------------------------------------------
   always_comb begin : c_lanes
@@ -175,6 +202,7 @@ module ard_port_wr
     for (int k = 0; k < BB; k++) begin
       perr |= eff_strb[k] && ((^i_w_data[k*8+:8]) != i_w_par[k]);
     end
+    perr |= par_inj;
     if (w_drop_r) perr = 1'b0;
   end
 

@@ -405,7 +405,7 @@ module ard_scrub
 `ifndef SYNTHESIS
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_rd_valid && !i_rd_ready && !rep_demand_r && patrol_en) |=> $stable(
+    (o_rd_valid && !i_rd_ready && !init_start) |=> $stable(
       o_rd_addr
   ));
   a_fill_strong :

@@ -281,6 +281,7 @@ module ard_ddrc
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
       .i_amap            (cfg.amap),
+      .i_inject          (cfg.inject),
       .o_rd_req_valid    (rd_req_valid[p]),
       .i_rd_req_ready    (rd_req_ready[p]),
       .o_rd_req_addr     (rd_req_addr[p]),

@@ -386,12 +386,16 @@ module ard_wrpath
   // Stage W: SEC-DED encode and RAM write. Diagnostic injection of write-buffer bits: with
   // kind INJ_WBUF, `pattern` is XORed onto data byte `pin` of the next row written, after the
   // check bits are formed (one bit: a corrected error on every read of the row, two: a double
-  // error that poisons the line); `once` limits it to one row per rising edge of `en`.
+  // error that poisons the line); the first `skip` rows after a rising edge of `en` pass, and
+  // `once` limits it to one row per rising edge of `en`.
   logic [WBUF_ROW_W-1:0] row_enc;
   logic [WBUF_ROW_W-1:0] wbuf_inj_mask;
+  logic                  wbuf_inj_elig;
   logic                  wbuf_inj_fire;
   logic                  wbuf_inj_armed_r;
   logic                  wbuf_inj_armed_nxt;
+  logic [15:0]           wbuf_inj_skip_r;
+  logic [15:0]           wbuf_inj_skip_nxt;
 
   ard_wrpath_row_enc #(
     .CFG(CFG)
@@ -403,7 +407,8 @@ module ard_wrpath
   );
 
   always_comb begin
-    wbuf_inj_fire = ow_valid_r && i_inject.en && (i_inject.kind == INJ_WBUF) && wbuf_inj_armed_r;
+    wbuf_inj_elig = ow_valid_r && i_inject.en && (i_inject.kind == INJ_WBUF) && wbuf_inj_armed_r;
+    wbuf_inj_fire = wbuf_inj_elig && (wbuf_inj_skip_r == i_inject.skip);
     wbuf_inj_mask = '0;
     for (int k = 0; k < LB; k++) begin
       if (int'(i_inject.pin) == k) begin
@@ -412,18 +417,24 @@ module ard_wrpath
     end
     ram_wdata          = row_enc ^ (wbuf_inj_fire ? wbuf_inj_mask : '0);
     wbuf_inj_armed_nxt = wbuf_inj_armed_r;
+    wbuf_inj_skip_nxt  = wbuf_inj_skip_r;
     if (!i_inject.en) begin
       wbuf_inj_armed_nxt = 1'b1;
+      wbuf_inj_skip_nxt  = '0;
     end else if (wbuf_inj_fire && i_inject.once) begin
       wbuf_inj_armed_nxt = 1'b0;
+    end else if (wbuf_inj_elig && !wbuf_inj_fire) begin
+      wbuf_inj_skip_nxt = wbuf_inj_skip_r + 16'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wbuf_inj_armed_r <= 1'b1;
+      wbuf_inj_skip_r  <= '0;
     end else begin
       wbuf_inj_armed_r <= wbuf_inj_armed_nxt;
+      wbuf_inj_skip_r  <= wbuf_inj_skip_nxt;
     end
   end
 

@@ -142,32 +142,6 @@ module ard_wrpath_wdata
     inj_addr_mask_r <= inj_addr_mask_nxt;
   end
 
-  // Arming: with `once` one write is corrupted per rising edge of `en`.
-  logic inj_armed_r;
-  logic inj_armed_nxt;
-  logic inj_kind_mine;
-  logic inj_fire;
-
-  always_comb begin
-    inj_kind_mine = (i_inject.kind == INJ_PIN) || (i_inject.kind == INJ_DEVICE)
-                 || (i_inject.kind == INJ_ADDR) || (i_inject.kind == INJ_CRC);
-    inj_fire      = o_rd_req && i_inject.en && inj_kind_mine && inj_armed_r;
-    inj_armed_nxt = inj_armed_r;
-    if (!i_inject.en) begin
-      inj_armed_nxt = 1'b1;
-    end else if (inj_fire && i_inject.once) begin
-      inj_armed_nxt = 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inj_armed_r <= 1'b1;
-    end else begin
-      inj_armed_r <= inj_armed_nxt;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------------
   // Command delay: read cycle R = c + cfg_dly[ph]
   // ---------------------------------------------------------------------------------------------
@@ -236,6 +210,45 @@ module ard_wrpath_wdata
     a_crc      = cmd_bypass ? cmd_ent.crc : dq_head.crc;
     o_rd_idx   = a_idx;
     a_addr_err = line_addr_par(a_addr) != i_row_addr_par[a_idx];
+  end
+
+  // Arming: a write is eligible when its line matches `addr` (with `addr_match`); the first
+  // `skip` eligible writes after a rising edge of `en` pass, then the next one is corrupted
+  // (with `once`), or every following one.
+  logic        inj_armed_r;
+  logic        inj_armed_nxt;
+  logic [15:0] inj_skip_cnt_r;
+  logic [15:0] inj_skip_cnt_nxt;
+  logic        inj_kind_mine;
+  logic        inj_elig;
+  logic        inj_fire;
+
+  always_comb begin
+    inj_kind_mine = (i_inject.kind == INJ_PIN) || (i_inject.kind == INJ_DEVICE)
+                 || (i_inject.kind == INJ_ADDR) || (i_inject.kind == INJ_CRC);
+    inj_elig      = o_rd_req && i_inject.en && inj_kind_mine && inj_armed_r
+                 && (!i_inject.addr_match || (a_addr == i_inject.addr));
+    inj_fire      = inj_elig && (inj_skip_cnt_r == i_inject.skip);
+    inj_armed_nxt = inj_armed_r;
+    inj_skip_cnt_nxt = inj_skip_cnt_r;
+    if (!i_inject.en) begin
+      inj_armed_nxt    = 1'b1;
+      inj_skip_cnt_nxt = '0;
+    end else if (inj_fire && i_inject.once) begin
+      inj_armed_nxt = 1'b0;
+    end else if (inj_elig && !inj_fire) begin
+      inj_skip_cnt_nxt = inj_skip_cnt_r + 16'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_armed_r    <= 1'b1;
+      inj_skip_cnt_r <= '0;
+    end else begin
+      inj_armed_r    <= inj_armed_nxt;
+      inj_skip_cnt_r <= inj_skip_cnt_nxt;
+    end
   end
 
   logic             b_valid_r;
