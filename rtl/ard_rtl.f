@@ -71,5 +71,6 @@ rtl/scrub/ard_errlog_dev.sv
 rtl/scrub/ard_errlog.sv
 rtl/scrub/ard_scrub_walk.sv
 rtl/scrub/ard_scrub_wb.sv
+rtl/scrub/ard_scrub_rate.sv
 rtl/scrub/ard_scrub.sv
 rtl/top/ard_ddrc.sv

@@ -226,7 +226,7 @@ class ard_reg_model;
     add_reg("REPLAY_COUNT", 12'h904, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
     add_reg("ALERT_LIMIT", 12'h908, 32'h10, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("ALERT_TIMEOUT", 12'h90c, 32'h400, 32'h0, 32'hffff_ffff, ACC_RW);
-    add_reg("SCRUB_CTRL", 12'h940, 32'h0, 32'h7, 32'hffff_ffff, ACC_RW);
+    add_reg("SCRUB_CTRL", 12'h940, 32'h0, 32'hf, 32'hffff_ffff, ACC_RW);
     add_reg("SCRUB_INTERVAL", 12'h944, 32'h0001_0000, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("SCRUB_STATUS", 12'h948, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
     add_reg("SCRUB_START", 12'h94c, 32'h0, 32'h7fff_ffff, 32'hffff_ffff, ACC_RW);
@@ -237,6 +237,7 @@ class ard_reg_model;
               ACC_RO);
     end
     add_reg("ECC_INIT_CTRL", 12'h968, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
+    add_reg("SCRUB_PASS_TIME", 12'h96c, 32'h0, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("SCRUB_DEMAND_CNT", 12'h970, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
     add_reg("INIT_CTRL", 12'ha00, 32'h0, 32'h0, 32'hffff_ffff, ACC_RW);
     add_reg("INIT_STATUS", 12'ha04, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);

@@ -87,8 +87,9 @@ module ard_scrub
   // ---------------------------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------------------------
-  logic [2:0]  ctrl_r;
+  logic [3:0]  ctrl_r;
   logic [31:0] interval_r;
+  logic [31:0] pass_time_r;
   line_addr_t  start_r;
   line_addr_t  end_r;
   logic [3:0]  ranks_r;
@@ -104,17 +105,21 @@ module ard_scrub
     if (!i_rst_n) begin
       ctrl_r     <= '0;
       interval_r <= scrub_reg_reset(REG_SCRUB_INTERVAL);
+      pass_time_r <= scrub_reg_reset(REG_SCRUB_PASS_TIME);
       start_r    <= scrub_reg_reset(REG_SCRUB_START);
       end_r      <= scrub_reg_reset(REG_SCRUB_END);
       ranks_r    <= 4'(scrub_reg_reset(REG_SCRUB_RANKS));
     end else begin
       if (wr_ctrl) begin
-        ctrl_r <= 3'(strb_merge(32'(ctrl_r), i_reg_wr_data, i_reg_wr_strb));
+        ctrl_r <= 4'(strb_merge(32'(ctrl_r), i_reg_wr_data, i_reg_wr_strb));
       end else if (pass_done && ctrl_r[SCRUB_CTRL_ONCE_BIT]) begin
         ctrl_r[SCRUB_CTRL_EN_BIT] <= 1'b0;
       end
       if (i_reg_wr_valid && (i_reg_wr_addr == REG_SCRUB_INTERVAL)) begin
         interval_r <= strb_merge(interval_r, i_reg_wr_data, i_reg_wr_strb);
+      end
+      if (i_reg_wr_valid && (i_reg_wr_addr == REG_SCRUB_PASS_TIME)) begin
+        pass_time_r <= strb_merge(pass_time_r, i_reg_wr_data, i_reg_wr_strb);
       end
       if (i_reg_wr_valid && (i_reg_wr_addr == REG_SCRUB_START)) begin
         start_r <= line_addr_t'(strb_merge(start_r, i_reg_wr_data, i_reg_wr_strb) & 32'h7FFF_FFFF);
@@ -176,10 +181,15 @@ module ard_scrub
   logic        patrol_loaded_r;  // the walker holds the patrol position
   logic        patrol_run;
   logic        pass_end_r;       // the pass's last read is inserted
-  logic        token_r;          // the interval has passed: one read may go
-  logic [31:0] ivl_cnt_r;
+  logic        credit;           // the rate allows one more read
   logic        rd_ins;
   logic        patrol_busy;
+  logic [MAX_RANKS-1:0] walk_ranks;
+
+  // Ranks walked: the programmed ones that are populated, rank 0 when none is left.
+  logic [MAX_RANKS-1:0] ranks_pop;
+  assign ranks_pop  = MAX_RANKS'(ranks_r) & i_rank_en & MAX_RANKS'((1 << CFG.NUM_RANKS) - 1);
+  assign walk_ranks = (ranks_pop == '0) ? MAX_RANKS'(1) : ranks_pop;
 
   assign init_start = i_reg_wr_valid && (i_reg_wr_addr == REG_ECC_INIT_CTRL)
                    && i_reg_wr_strb[0] && i_reg_wr_data[0] && !init_busy_r;
@@ -187,6 +197,7 @@ module ard_scrub
   assign init_fill  = init_run_r && i_mw_ready;
   assign walk_load  = init_start || (patrol_en && !init_busy_r && !patrol_loaded_r);
   assign walk_next  = !walk_load && (init_fill || rd_ins);
+
   assign pass_done  = pass_end_r && !patrol_busy;
 
   ard_scrub_walk #(
@@ -196,7 +207,7 @@ module ard_scrub
     .i_rst_n (i_rst_n),
     .i_start (start_r),
     .i_end   (end_r),
-    .i_ranks (MAX_RANKS'(ranks_r) & i_rank_en),
+    .i_ranks (walk_ranks),
     .i_load  (walk_load),
     .i_next  (walk_next),
     .o_addr  (walk_addr),
@@ -225,8 +236,6 @@ module ard_scrub
     if (!i_rst_n) begin
       patrol_loaded_r <= 1'b0;
       pass_end_r      <= 1'b0;
-      token_r         <= 1'b0;
-      ivl_cnt_r       <= '0;
     end else begin
       if (init_start || !patrol_en) begin
         patrol_loaded_r <= 1'b0;
@@ -238,21 +247,24 @@ module ard_scrub
       end else if (pass_done) begin
         pass_end_r <= 1'b0;
       end
-      if (!patrol_run) begin
-        token_r   <= 1'b0;
-        ivl_cnt_r <= '0;
-      end else if (rd_ins) begin
-        token_r <= 1'b0;
-      end else if (!token_r) begin
-        if (ivl_cnt_r >= interval_r - 32'd1) begin
-          token_r   <= 1'b1;
-          ivl_cnt_r <= '0;
-        end else begin
-          ivl_cnt_r <= ivl_cnt_r + 32'd1;
-        end
-      end
     end
   end
+
+  ard_scrub_rate #(
+    .CFG(CFG)
+  ) u_rate (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_run       (patrol_run),
+    .i_mode_time (ctrl_r[SCRUB_CTRL_PASS_TIME_BIT]),
+    .i_interval  (interval_r),
+    .i_pass_time (pass_time_r),
+    .i_start     (start_r),
+    .i_end       (end_r),
+    .i_ranks     (walk_ranks),
+    .o_credit    (credit),
+    .i_take      (rd_ins)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Write-back entries; allocation: a demand write-back first, else the patrol read's insert
@@ -272,7 +284,7 @@ module ard_scrub
 
   assign demand_alloc = rep_demand_r && wb_free_ok;
   assign demand_skip  = rep_demand_r && !wb_free_ok;
-  assign o_rd_valid   = patrol_run && token_r && !pass_end_r && wb_free_ok && !wb_probe_hit
+  assign o_rd_valid   = patrol_run && credit && !pass_end_r && wb_free_ok && !wb_probe_hit
                      && !rep_demand_r;
   assign o_rd_addr     = walk_addr;
   assign o_rd_addr_par = line_addr_par(walk_addr);
@@ -379,6 +391,7 @@ module ard_scrub
     case (i_ureg_addr)
       REG_SCRUB_CTRL:     o_reg_rdata = 32'(ctrl_r);
       REG_SCRUB_INTERVAL: o_reg_rdata = interval_r;
+      REG_SCRUB_PASS_TIME: o_reg_rdata = pass_time_r;
       REG_SCRUB_STATUS:   o_reg_rdata = passes_r;
       REG_SCRUB_START:    o_reg_rdata = start_r;
       REG_SCRUB_END:      o_reg_rdata = end_r;

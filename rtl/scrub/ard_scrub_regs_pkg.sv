@@ -3,7 +3,7 @@
 // Function: constants and functions only. The register file refuses or accepts an access by
 // scrub_reg_access; the owning unit decodes the register write stream and returns read data
 // for its addresses (zero for any other address). Free addresses of this unit's ranges:
-// 0x8A8-0x8BC, 0x96C, 0x974-0x9FC. Fields: doc/registers.rst.
+// 0x8A8-0x8BC, 0x974-0x9FC. Fields: doc/registers.rst.
 package ard_scrub_regs_pkg;
 
   import ard_pkg::*;
@@ -57,12 +57,14 @@ package ard_scrub_regs_pkg;
   localparam reg_addr_t REG_SCRUB_WB_CNT = 12'h960;
   localparam reg_addr_t REG_SCRUB_ERR_CNT = 12'h964;
   localparam reg_addr_t REG_ECC_INIT_CTRL = 12'h968;
+  localparam reg_addr_t REG_SCRUB_PASS_TIME = 12'h96C;
   localparam reg_addr_t REG_SCRUB_DEMAND_CNT = 12'h970;
 
   // SCRUB_CTRL fields.
   localparam int unsigned SCRUB_CTRL_EN_BIT = 0;  // patrol scrub on
   localparam int unsigned SCRUB_CTRL_ONCE_BIT = 1;  // stop after one pass
   localparam int unsigned SCRUB_CTRL_POISON_BIT = 2;  // write UE lines back poisoned
+  localparam int unsigned SCRUB_CTRL_PASS_TIME_BIT = 3;  // rate from SCRUB_PASS_TIME
 
   // Error-log record classes (ELOG_*_INFO[3:0]); ELOG_IRQ_STATUS/ENABLE have one bit each.
   typedef enum logic [3:0] {
@@ -111,7 +113,8 @@ package ard_scrub_regs_pkg;
     end else if ((addr == REG_ELOG_IRQ_ENABLE) || (addr == REG_DEV_CE_SEL) ||
                  (addr == REG_DEV_CE_LEAK) || (addr == REG_DEV_MARK) ||
                  ((addr >= REG_SCRUB_CTRL) && (addr <= REG_SCRUB_INTERVAL)) ||
-                 ((addr >= REG_SCRUB_START) && (addr <= REG_SCRUB_RANKS))) begin
+                 ((addr >= REG_SCRUB_START) && (addr <= REG_SCRUB_RANKS)) ||
+                 (addr == REG_SCRUB_PASS_TIME)) begin
       acc = ACC_RW;
     end
     return acc;
