@@ -843,7 +843,7 @@ Scrub and ECC initialization
      - SCRUB_CTRL
      - RW
      - 0x00000000
-     - [0] patrol scrub on, [1] one pass only (the unit clears [0] at the end of the pass), [2] write UE lines back poisoned (else left as they are)
+     - [0] patrol scrub on, [1] one pass only (the unit clears [0] at the end of the pass), [2] write UE lines back poisoned (else left as they are), [3] rate from SCRUB_PASS_TIME (else SCRUB_INTERVAL)
    * - 0x944
      - SCRUB_INTERVAL
      - RW
@@ -894,6 +894,11 @@ Scrub and ECC initialization
      - WO
      - 0x00000000
      - [0] start the ECC initialization fill of the range SCRUB_START .. SCRUB_END, SCRUB_RANKS
+   * - 0x96C
+     - SCRUB_PASS_TIME
+     - RW
+     - 0x00000000
+     - [31:0] time of one pass in units of 65,536 cycles (with SCRUB_CTRL[3]; 0: no read); the unit spreads the lines of the range evenly over it, at most one read per two cycles
    * - 0x970
      - SCRUB_DEMAND_CNT
      - RO

@@ -348,6 +348,7 @@
 #define ARD_SCRUB_CTRL_PATROL           (1u << 0)
 #define ARD_SCRUB_CTRL_ONCE             (1u << 1)
 #define ARD_SCRUB_CTRL_POISON_UE        (1u << 2)
+#define ARD_SCRUB_CTRL_PASS_TIME        (1u << 3)
 #define ARD_REG_SCRUB_INTERVAL          0x944u /* cycles between patrol reads */
 #define ARD_REG_SCRUB_STATUS            0x948u /* completed passes */
 #define ARD_REG_SCRUB_START             0x94Cu /* line address of the first corner */
@@ -365,6 +366,7 @@
 #define ARD_REG_SCRUB_ERR_CNT           0x964u /* [15:0] CE lines, [31:16] UE lines */
 #define ARD_REG_ECC_INIT_CTRL           0x968u /* WO */
 #define ARD_ECC_INIT_CTRL_START         (1u << 0)
+#define ARD_REG_SCRUB_PASS_TIME         0x96Cu /* units of 65536 cycles */
 #define ARD_REG_SCRUB_DEMAND_CNT        0x970u /* [15:0] scheduled, [31:16] skipped */
 
 /* DFI sequencer: initialization list and handshake timeouts */

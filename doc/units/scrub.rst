@@ -20,6 +20,7 @@ module               function
 ``ard_scrub``        registers, patrol rate and pass, ECC initialization, maintenance-write
                      port, counters, IRQ_SCRUB_DONE and IRQ_ECC_INIT_DONE
 ``ard_scrub_walk``   range walker shared by the patrol and the fill
+``ard_scrub_rate``   patrol read credits: interval, or lines of the range per pass time
 ``ard_scrub_wb``     write-back entries and the write snoop
 ===================  ===========================================================================
 
@@ -75,9 +76,14 @@ Patrol scrub
 
 The walker covers the box between SCRUB_START and SCRUB_END: column fastest, then bank
 {BG, BA}, then row, then the ranks of SCRUB_RANKS (and populated). Each field counts up with
-wrap-around until it equals its end value. A token is set every SCRUB_INTERVAL cycles; with a
-token, a free write-back entry and no entry already holding the line, the read is inserted and
-the entry allocated. The report of a scrub read with ``last`` set decides: CE, write the
+wrap-around until it equals its end value. ``ard_scrub_rate`` gives read credits: one every
+SCRUB_INTERVAL cycles, or, with SCRUB_CTRL[3], L credits per T = SCRUB_PASS_TIME x 65,536
+cycles, L being the lines of the range (column, bank and row spans with wrap-around, times the
+ranks; three register stages with two small multiplies). No divider: every second cycle an
+accumulator adds 2L, and each time it reaches T it loses T and gives one credit. Credits
+saturate at four, so a stalled patrol catches up on four lines at most. With a credit, a free
+write-back entry and no entry already holding the line, the read is inserted and the entry
+allocated. The report of a scrub read with ``last`` set decides: CE, write the
 corrected line back; UE, write it back poisoned when SCRUB_CTRL[2] is set, else leave it; NONE,
 ADDR, POISON: nothing. After the last line of the range, no read is inserted until every patrol
 entry is free; then SCRUB_STATUS counts the pass and IRQ_SCRUB_DONE pulses (with SCRUB_CTRL[1]
@@ -163,13 +169,26 @@ a CE of a scrub read at the line, and leave a clean codeword of the written data
 directly and by the end-of-test storage check). See the results and known issues in
 doc/testplan.rst and dv/tests/known_issues.txt.
 
+Diagnostic injection
+====================
+
+INJ_CTRL, INJ_ADDR and INJ_SKIP (doc/registers.rst) drive ``inject_cfg_t``. The write path
+corrupts write data symbols (a pin or a device, by pattern), the folded address byte, a
+device's write CRC (``ard_wrpath_wdata``) and write-buffer bits (``ard_wrpath``); the port
+front-end takes a W beat as having a parity error (``ard_port_wr``, kind INJ_PORT_PARITY at
+the port in the device field). After a rising edge of the enable, INJ_SKIP eligible writes
+(rows, W beats) pass over, then one is corrupted (once) or every following one (persistent);
+with the address match, only writes to INJ_ADDR are eligible (write-path data, address and CRC
+kinds): this places a latent fault on one line, or on the *n*-th write command. CA parity,
+monitor rule and timing-copy parity are the command monitor's.
+
 Not yet built or weak
 =====================
 
-* A full pass in a programmed time (SCRUB_CTRL rate from a pass time) is not built; software
-  sets SCRUB_INTERVAL from the line count of the range.
-* Injection: the write path's kinds (pin, device, folded address, write CRC, write-buffer bits)
-  are unchanged; the address match, the n-th command selection and port-parity injection are
-  not built.
 * Marks are channel-wide, not per rank (``dev_mark_t``).
-* The patrol takes one line per SCRUB_INTERVAL and at most four lines in flight.
+* The patrol has at most four lines in flight (write-back entries) and one read per credit.
+* The write-buffer injection has no address match (the write buffer sees the entry, not the
+  address).
+* A demand write-back is skipped (counted) when the four entries are in use.
+* The scrub test's patrol step needs the decoder's report of scrub lines and CE correction in
+  ard_rdret, and the C++ model's decoder; until both exist it fails (known issue).

@@ -221,6 +221,26 @@ in that tree, so the read return path is missing from these figures. The port do
 top-level buses were checked there: bits of port 1 of ``i_awaddr``, ``i_wdata``, ``o_rlast``
 time against aclk_1, those of port 0 against aclk_0, APB against pclk, DFI against clk.
 
+Scrub unit and error log, server-rdimm (``syn/run_unit.sh <unit> server_rdimm <commit>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (commit)
+     - cells
+     - regs
+     - worst setup
+     - worst path (group, levels, start -> end)
+     - r2r slack (levels)
+     - hold
+   * - ard_errlog (``ff7cdac``)
+     - 12,914
+     - 1,581
+     - 1040.4
+     - i2o, 12, ``i_ureg_addr[11]`` -> ``o_reg_rdata[8]``
+     - 1487.2 (17)
+     - 100.1
+SCRUB_SYNTH_ROWS
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
 synchronizer: 179.6 ps against 2000) and ard_regs (bundle toggles: 132.8 ps against 2500).
