@@ -91,4 +91,10 @@ rtl/safety/ard_dfi_seq_upd.sv
 rtl/safety/ard_dfi_seq.sv
 rtl/safety/ard_safety_tmo.sv
 rtl/safety/ard_safety.sv
+rtl/scrub/ard_errlog_dev.sv
+rtl/scrub/ard_errlog.sv
+rtl/scrub/ard_scrub_walk.sv
+rtl/scrub/ard_scrub_wb.sv
+rtl/scrub/ard_scrub_rate.sv
+rtl/scrub/ard_scrub.sv
 rtl/top/ard_ddrc.sv

@@ -32,6 +32,7 @@ package ard_test_pkg;
   `include "ard_test_cim_recovery.svh"
   `include "ard_test_init.svh"
   `include "ard_test_refresh.svh"
+  `include "ard_test_scrub.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -129,6 +130,10 @@ package ard_test_pkg;
       end
       "refresh": begin
         ard_test_refresh t = new(env, name, seed);
+        return t;
+      end
+      "scrub": begin
+        ard_test_scrub t = new(env, name, seed);
         return t;
       end
       default: return null;

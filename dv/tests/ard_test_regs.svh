@@ -53,6 +53,11 @@ class ard_test_regs extends ard_test_base;
         if (rm.regs[i].name == "SCHED_WM") v[14:0] = rm.regs[i].reset[14:0];
         // The refresh mode must match the devices' mode register (the test writes no MRS).
         if (rm.regs[i].name == "REF_CTRL") v[13:12] = rm.regs[i].reset[13:12];
+        // DEV_MARK refuses a value with more marked devices than the code can erase: one device
+        // at a time here (bits 0..4 exist in both configurations).
+        if (rm.regs[i].name == "DEV_MARK") v = 32'(1) << $urandom_range(0, 4);
+        // The patrol scrub stays off: it would read and write back memory the test never wrote.
+        if (rm.regs[i].name == "SCRUB_CTRL") v[0] = 1'b0;
         strb = (k == 0) ? 4'hf : 4'($urandom_range(1, 15));
         env.apb.write(rm.regs[i].addr, v, e, strb, (k == 2) ? 7 : 1);
         if (e) fail($sformatf("PSLVERR on a write of %s", rm.regs[i].name));
