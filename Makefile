@@ -29,7 +29,7 @@ help:
 	@echo "make lint   - Verilator -Wall and slang on each configuration, Verible format check"
 	@echo "make test   - all self-checking unit and top-level tests, closing 'N passed, N failed'"
 	@echo "make elab   - Yosys read_slang on each configuration: no latch, loop, undriven, multi-driven"
-	@echo "make vectors- regenerate the RS codec vectors in dv/tests/cases with the galois package"
+	@echo "make vectors- regenerate the RS codec and decoder vectors in dv/tests/cases with galois"
 	@echo "make synth  - unit-by-unit synthesis and timing of server-rdimm on ASAP7 (release check)"
 	@echo "make pnr UNIT=<module> - OpenROAD flow of one automotive-x8 unit (release check)"
 
@@ -73,6 +73,7 @@ test: vectors-check
 
 vectors:
 	$(PYTHON) dv/model/gen_rs_vectors.py --out dv/tests/cases
+	$(PYTHON) dv/model/gen_dec_vectors.py --out dv/tests/cases
 
 vectors-check:
 	@echo "test: regenerate the RS codec vectors with galois and compare"
@@ -80,6 +81,10 @@ vectors-check:
 	@$(PYTHON) dv/model/gen_rs_vectors.py --out $(BUILD)/vectors
 	@diff -u dv/tests/cases/rs_server_rdimm.txt $(BUILD)/vectors/rs_server_rdimm.txt
 	@diff -u dv/tests/cases/rs_automotive_x8.txt $(BUILD)/vectors/rs_automotive_x8.txt
+	@echo "test: regenerate the decoder vectors with galois and compare"
+	@$(PYTHON) dv/model/gen_dec_vectors.py --out $(BUILD)/vectors
+	@diff -u dv/tests/cases/dec_server_rdimm.txt $(BUILD)/vectors/dec_server_rdimm.txt
+	@diff -u dv/tests/cases/dec_automotive_x8.txt $(BUILD)/vectors/dec_automotive_x8.txt
 
 # --------------------------------------------------------------------------------------------
 # synth and pnr (release checks, outside the per-landing CI; need the OpenROAD flow in FLOW_HOME)
