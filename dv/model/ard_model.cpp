@@ -45,7 +45,7 @@ uint8_t Gf256::inv(uint8_t a) const { return a == 0 ? 0 : exp_[255 - log_[a]]; }
 // ---------------------------------------------------------------------------------------------
 // RS codec
 // ---------------------------------------------------------------------------------------------
-RsCodec::RsCodec() : num_dq_(64) {
+RsCodec::RsCodec() : num_dq_(64), dev_w_(4) {
   // g(x) = (x - alpha^1)...(x - alpha^8), coefficients lowest degree first.
   gen_.assign(1, 1);
   for (int j = 1; j <= NUM_CHECK; ++j) {
@@ -59,7 +59,26 @@ RsCodec::RsCodec() : num_dq_(64) {
   }
 }
 
-void RsCodec::configure(int num_dq) { num_dq_ = num_dq; }
+void RsCodec::configure(int num_dq, int dev_w) {
+  num_dq_ = num_dq;
+  dev_w_ = dev_w;
+}
+
+// Device d covers bus pins d*W .. d*W+W-1 of DQ0..DQn-1, CB0..CB7; DQi is at position 8 + i,
+// CBk at k.
+std::vector<int> RsCodec::device_positions(int d) const {
+  std::vector<int> out;
+  for (int pin = d * dev_w_; pin < (d + 1) * dev_w_; ++pin) {
+    out.push_back(pin < num_dq_ ? NUM_CHECK + pin : pin - num_dq_);
+  }
+  return out;
+}
+
+int RsCodec::device_of(int pos) const {
+  if (pos < NUM_CHECK) return (num_dq_ + pos) / dev_w_;
+  if (pos < NUM_CHECK + num_dq_) return (pos - NUM_CHECK) / dev_w_;
+  return -1;
+}
 
 std::vector<uint8_t> RsCodec::remainder(const std::vector<uint8_t>& msg_high_first) const {
   std::vector<uint8_t> r(NUM_CHECK, 0);
@@ -136,25 +155,177 @@ std::vector<uint8_t> RsCodec::symbols_to_burst(const std::vector<uint8_t>& sym) 
   return bits;
 }
 
-int RsCodec::decode(const std::vector<uint8_t>& syn) const {
-  (void)syn;
-  return ERR_UE;
+// Polynomials are coefficient vectors, lowest degree first.
+static int poly_degree(const std::vector<uint8_t>& p) {
+  for (int i = static_cast<int>(p.size()) - 1; i >= 0; --i) {
+    if (p[i] != 0) return i;
+  }
+  return -1;
 }
 
-int RsCodec::classify(const std::vector<uint8_t>& burst_bits, uint32_t addr,
-                      bool fold_en) const {
-  uint32_t fold = fold_en ? addr : 0;
-  std::vector<uint8_t> s = syndromes(burst_to_symbols(burst_bits, fold));
+bool RsCodec::solve(const std::vector<uint8_t>& syn, const std::vector<int>& erasures,
+                    std::map<int, uint8_t>* values) const {
+  const int two_t = NUM_CHECK;
+  const int f = static_cast<int>(erasures.size());
+  const int n = code_n();
+  if (f > two_t) return false;
+  // Erasure locator Gamma(x) = prod (1 - X_i x), X_i = alpha^pos.
+  std::vector<uint8_t> gamma(1, 1);
+  for (int p : erasures) {
+    std::vector<uint8_t> next(gamma.size() + 1, 0);
+    uint8_t x = gf_.pow_alpha(p);
+    for (size_t k = 0; k < gamma.size(); ++k) {
+      next[k] ^= gamma[k];
+      next[k + 1] ^= gf_.mul(gamma[k], x);
+    }
+    gamma = next;
+  }
+  // Berlekamp-Massey for errors and erasures: starts from Gamma with length f and processes the
+  // syndromes S_(f+1) .. S_8; the result is the errata locator Psi = Gamma * Lambda.
+  std::vector<uint8_t> lam = gamma;
+  std::vector<uint8_t> b = gamma;
+  lam.resize(two_t + 2, 0);
+  b.resize(two_t + 2, 0);
+  int len = f;
+  for (int r = f + 1; r <= two_t; ++r) {
+    uint8_t delta = 0;
+    for (int j = 0; j < r; ++j) {
+      if (r - j >= 1) delta ^= gf_.mul(lam[j], syn[r - j - 1]);
+    }
+    std::vector<uint8_t> xb(two_t + 2, 0);
+    for (int k = 0; k + 1 < two_t + 2; ++k) xb[k + 1] = b[k];
+    if (delta == 0) {
+      b = xb;
+      continue;
+    }
+    std::vector<uint8_t> t = lam;
+    for (int k = 0; k < two_t + 2; ++k) t[k] ^= gf_.mul(delta, xb[k]);
+    if (2 * len <= r + f - 1) {
+      uint8_t dinv = gf_.inv(delta);
+      for (int k = 0; k < two_t + 2; ++k) b[k] = gf_.mul(dinv, lam[k]);
+      len = r + f - len;
+    } else {
+      b = xb;
+    }
+    lam = t;
+  }
+  const int e = len - f;
+  if (e < 0 || 2 * e + f > two_t) return false;  // locator degree beyond the capacity
+  if (poly_degree(lam) != len) return false;
+  // Chien search over the positions of the shortened code: Psi(alpha^-pos) = 0.
+  std::vector<int> roots;
+  for (int pos = 0; pos < n; ++pos) {
+    uint8_t xinv = gf_.pow_alpha(-pos);
+    uint8_t v = 0;
+    uint8_t xp = 1;
+    for (int k = 0; k <= len; ++k) {
+      v ^= gf_.mul(lam[k], xp);
+      xp = gf_.mul(xp, xinv);
+    }
+    if (v == 0) roots.push_back(pos);
+  }
+  if (static_cast<int>(roots.size()) != len) return false;
+  // Omega(x) = S(x) Psi(x) mod x^8, S(x) = S_1 + S_2 x + ... ; Forney with first root alpha^1:
+  // value at X = alpha^pos is Omega(X^-1) / Psi'(X^-1).
+  std::vector<uint8_t> omega(two_t, 0);
+  for (int i = 0; i < two_t; ++i) {
+    for (int k = 0; k <= i && k <= len; ++k) omega[i] ^= gf_.mul(lam[k], syn[i - k]);
+  }
+  std::vector<int> eras_sorted(erasures.begin(), erasures.end());
+  values->clear();
+  for (int pos : roots) {
+    uint8_t xinv = gf_.pow_alpha(-pos);
+    uint8_t num = 0;
+    uint8_t xp = 1;
+    for (int i = 0; i < two_t; ++i) {
+      num ^= gf_.mul(omega[i], xp);
+      xp = gf_.mul(xp, xinv);
+    }
+    // Formal derivative: only odd powers remain in characteristic 2.
+    uint8_t den = 0;
+    xp = 1;
+    for (int k = 1; k <= len; ++k) {
+      if (k & 1) den ^= gf_.mul(lam[k], xp);
+      xp = gf_.mul(xp, xinv);
+    }
+    if (den == 0) return false;
+    uint8_t val = gf_.mul(num, gf_.inv(den));
+    bool is_erasure = false;
+    for (int q : eras_sorted) is_erasure |= (q == pos);
+    if (!is_erasure && val == 0) return false;  // a located error with a zero value
+    if (val != 0) (*values)[pos] = val;
+  }
+  return true;
+}
+
+DecResult RsCodec::decode_word(const std::vector<uint8_t>& sym, uint32_t addr,
+                               const std::vector<int>& marks) const {
+  DecResult res;
+  res.addr_rx = addr;
+  std::vector<uint8_t> s = syndromes(sym);
   bool zero = true;
   for (uint8_t v : s) zero &= (v == 0);
-  if (zero) return ERR_NONE;
-  if (fold_en) {
-    std::vector<uint8_t> sp = syndromes(burst_to_symbols(burst_bits, ~addr));
-    bool pz = true;
-    for (uint8_t v : sp) pz &= (v == 0);
-    if (pz) return ERR_POISON;
+  if (zero) return res;
+  std::vector<int> erasures;
+  for (int d : marks) {
+    for (int p : device_positions(d)) erasures.push_back(p);
   }
-  return decode(s);
+  std::map<int, uint8_t> vals;
+  if (!solve(s, erasures, &vals)) {
+    res.cls = ERR_UE;
+    return res;
+  }
+  const int addr_lo = num_pins();
+  std::vector<int> located;
+  bool eras_nonzero = false;
+  for (const auto& kv : vals) {
+    bool is_erasure = false;
+    for (int q : erasures) is_erasure |= (q == kv.first);
+    if (is_erasure) {
+      eras_nonzero = true;
+    } else {
+      located.push_back(kv.first);
+    }
+  }
+  res.num_located = static_cast<int>(located.size());
+  uint32_t addr_rx = addr;
+  bool any_addr = false;
+  bool all_ff = true;
+  int n_addr = 0;
+  for (int p : located) {
+    if (p >= addr_lo) {
+      any_addr = true;
+      ++n_addr;
+      all_ff &= (vals[p] == 0xFF);
+      addr_rx ^= static_cast<uint32_t>(vals[p]) << (8 * (p - addr_lo));
+    }
+  }
+  if (any_addr) {
+    res.corr = vals;
+    res.addr_rx = addr_rx;
+    bool poison = (n_addr == NUM_ADDR) && all_ff && located.size() == NUM_ADDR && !eras_nonzero;
+    res.cls = poison ? ERR_POISON : ERR_ADDR;
+    return res;
+  }
+  int dev = -1;
+  for (int p : located) {
+    int d = device_of(p);
+    if (dev >= 0 && d != dev) {
+      res.cls = ERR_UE;
+      return res;
+    }
+    dev = d;
+  }
+  res.cls = ERR_CE;
+  res.corr = vals;
+  res.err_dev = dev;
+  return res;
+}
+
+int RsCodec::classify(const std::vector<uint8_t>& burst_bits, uint32_t addr, bool fold_en,
+                      const std::vector<int>& marks) const {
+  uint32_t fold = fold_en ? addr : 0;
+  return decode_word(burst_to_symbols(burst_bits, fold), fold, marks).cls;
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -196,9 +367,9 @@ bool AddrMap::map(uint64_t axi_addr, uint32_t* line_addr) const {
 Model::Model() { init(64, 4, 4); }
 
 void Model::init(int num_dq, int dev_w, int num_ranks) {
-  (void)dev_w;
   (void)num_ranks;
-  codec.configure(num_dq);
+  codec.configure(num_dq, dev_w);
+  marks.clear();
   amap = AddrMap();
   amap.offs_w = (num_dq == 64) ? 6 : 5;
   writes_.clear();
@@ -446,7 +617,42 @@ void ard_model_syndromes(const svBitVecVal* burst, int line_addr, svBitVecVal* s
 
 int ard_model_classify(const svBitVecVal* burst, int line_addr) {
   std::vector<uint8_t> bits = vec_to_bytes(burst, g_model.codec.num_pins());
-  return g_model.codec.classify(bits, static_cast<uint32_t>(line_addr), g_model.fold_en);
+  return g_model.codec.classify(bits, static_cast<uint32_t>(line_addr), g_model.fold_en,
+                                g_model.marks);
+}
+
+// Marked devices the model's decoder applies (mark k valid when bit k of valid is set; at x8
+// only mark 0 is used).
+void ard_model_set_marks(int valid, int dev0, int dev1) {
+  g_model.marks.clear();
+  if (valid & 1) g_model.marks.push_back(dev0);
+  if ((valid & 2) && g_model.codec.dev_w() == 4 && dev1 != dev0) g_model.marks.push_back(dev1);
+}
+
+// Decodes a received burst read at line_addr with the model's marks: returns the class, the
+// delivered line (corrected for CLEAN and CE, as received otherwise) and the reconstructed
+// received address (ADDR, POISON; line_addr otherwise).
+int ard_model_decode(const svBitVecVal* burst, int line_addr, svBitVecVal* line, int* addr_rx) {
+  const int nd = g_model.codec.num_dq();
+  std::vector<uint8_t> bits = vec_to_bytes(burst, g_model.codec.num_pins());
+  uint32_t fold = g_model.fold_en ? static_cast<uint32_t>(line_addr) : 0;
+  std::vector<uint8_t> sym = g_model.codec.burst_to_symbols(bits, fold);
+  ard::DecResult r = g_model.codec.decode_word(sym, fold, g_model.marks);
+  if (r.cls == ard::ERR_CE) {
+    for (const auto& kv : r.corr) sym[kv.first] ^= kv.second;
+  }
+  std::vector<uint8_t> out(nd, 0);
+  for (int dq = 0; dq < nd; ++dq) {
+    for (int beat = 0; beat < 8; ++beat) {
+      if ((sym[8 + dq] >> beat) & 1) {
+        int bit = beat * nd + dq;
+        out[bit / 8] |= static_cast<uint8_t>(1u << (bit % 8));
+      }
+    }
+  }
+  bytes_to_vec(out, line, LINE_WORDS);
+  *addr_rx = g_model.fold_en ? static_cast<int>(r.addr_rx) : line_addr;
+  return r.cls;
 }
 
 // Data-pin bits of a burst as a line (line bit = beat * NUM_DQ + dq).
@@ -574,6 +780,71 @@ int ard_model_rs_selfcheck(const char* path, int num_dq) {
     }
   }
   std::printf("RS self-check %s: %d records, %d failing\n", path, vectors, fails);
+  return vectors == 0 ? -1 : fails;
+}
+
+// Decoder self-check against a decoder vector file (dv/model/gen_dec_vectors.py): class,
+// corrected positions and values, device and reconstructed address of every V record. Returns
+// the number of failing vectors, or -1 when the file is missing or holds no vector.
+int ard_model_dec_selfcheck(const char* path, int num_dq, int dev_w) {
+  std::ifstream in(path);
+  if (!in) {
+    std::printf("decoder self-check: cannot open %s\n", path);
+    return -1;
+  }
+  ard::RsCodec codec;
+  codec.configure(num_dq, dev_w);
+  const int n = codec.code_n();
+  int vectors = 0;
+  int fails = 0;
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream ss(line);
+    std::string kind, name, mvalid_s, addr_s, data_s, check_s, syn_s, addr_rx_s, pos_s, corr_s;
+    std::string mused_s, inj_s;
+    int idx = 0, inpol = 0, mdev0 = 0, mdev1 = 0, cls = 0, err_dev = 0;
+    ss >> kind >> idx >> name >> inpol >> mvalid_s >> mdev0 >> mdev1 >> addr_s >> data_s >>
+        check_s >> syn_s >> cls >> addr_rx_s >> pos_s >> corr_s >> err_dev >> mused_s >> inj_s;
+    bool ok = (kind == "V") && !ss.fail();
+    if (ok) {
+      int mvalid = static_cast<int>(std::stoul(mvalid_s, nullptr, 16));
+      uint32_t addr = static_cast<uint32_t>(std::stoul(addr_s, nullptr, 16));
+      std::vector<uint8_t> data = hex_bytes_msb_first(data_s);
+      std::vector<uint8_t> check = hex_bytes_msb_first(check_s);  // check[0] = CB0
+      std::vector<uint8_t> syn_exp = hex_bytes_msb_first(syn_s);  // [0] = S_1
+      std::vector<uint8_t> corr_v = hex_bytes_msb_first(corr_s);  // [k] = k-th correction
+      std::vector<uint8_t> pos_b = hex_bytes_msb_first("0" + pos_s);
+      std::vector<int> marks;
+      if (mvalid & 1) marks.push_back(mdev0);
+      if ((mvalid & 2) && dev_w == 4) marks.push_back(mdev1);
+      std::vector<uint8_t> sym = codec.encode_symbols(data, addr);
+      for (int k = 0; k < 8; ++k) sym[k] = check[k];
+      std::vector<uint8_t> syn = codec.syndromes(sym);
+      for (int k = 0; k < 8; ++k) ok &= (syn[k] == syn_exp[k]);
+      ard::DecResult r = codec.decode_word(sym, addr, marks);
+      ok &= (r.cls == cls);
+      std::map<int, uint8_t> exp_corr;
+      int k = 0;
+      for (int p = 0; p < n; ++p) {
+        if (p / 8 < static_cast<int>(pos_b.size()) && ((pos_b[p / 8] >> (p % 8)) & 1)) {
+          exp_corr[p] = k < static_cast<int>(corr_v.size()) ? corr_v[k] : 0;
+          ++k;
+        }
+      }
+      std::map<int, uint8_t> got = (r.cls == ard::ERR_UE) ? std::map<int, uint8_t>() : r.corr;
+      ok &= (got == exp_corr);
+      ok &= (r.addr_rx == static_cast<uint32_t>(std::stoul(addr_rx_s, nullptr, 16)));
+      int dev = (r.cls == ard::ERR_CE && r.err_dev >= 0) ? r.err_dev : 31;
+      ok &= (dev == err_dev);
+    }
+    ++vectors;
+    if (!ok) {
+      ++fails;
+      if (fails <= 5) std::printf("decoder self-check %s: mismatch: %.120s\n", path, line.c_str());
+    }
+  }
+  std::printf("decoder self-check %s: %d vectors, %d failing\n", path, vectors, fails);
   return vectors == 0 ? -1 : fails;
 }
 

@@ -3,8 +3,10 @@
 //   XOR hashing with row-bit masks, and the mapped window (outside it: DECERR).
 // - RS codec over GF(2^8) (x^8+x^4+x^3+x^2+1, roots alpha^1..alpha^8), shortened systematic
 //   RS(NUM_PINS + 4, NUM_PINS - 4) with the line address folded in at the four positions above
-//   the data pins: encoder, syndromes, classification. The decoder is a separate step
-//   (decode()), so that an errors-and-erasures decoder can be added behind the syndromes.
+//   the data pins: encoder, syndromes, and the decoder of the block's correction policy:
+//   errors-and-erasures Berlekamp-Massey (marked devices as erasures), Chien search over the
+//   positions of the shortened code, Forney error values, then the classification CLEAN / CE /
+//   ADDR / POISON / UE with the corrected line and the reconstructed received address.
 // - Memory contents at line granularity, as the set of values that each byte may hold: every
 //   write is a record with its address-handshake and response times; a record whose value may
 //   be the latest one for a read (no other write certainly ordered between it and the read) is
@@ -34,13 +36,27 @@ class Gf256 {
 // Error classes, numbered as ard_pkg::err_class_e.
 enum ErrClass { ERR_NONE = 0, ERR_CE = 1, ERR_ADDR = 2, ERR_POISON = 3, ERR_UE = 4 };
 
+// Result of decoding one received word.
+struct DecResult {
+  int cls = ERR_NONE;
+  std::map<int, uint8_t> corr;   // position -> nonzero correction value (empty for UE)
+  int err_dev = -1;              // device of the located errors (CE with located errors)
+  uint32_t addr_rx = 0;          // reconstructed received address (ADDR, POISON), else expected
+  int num_located = 0;           // located errors outside the erasures
+};
+
 class RsCodec {
  public:
   static const int NUM_CHECK = 8;
   static const int NUM_ADDR = 4;
   RsCodec();
-  void configure(int num_dq);
+  void configure(int num_dq, int dev_w = 4);
   int num_dq() const { return num_dq_; }
+  int dev_w() const { return dev_w_; }
+  int num_dev() const { return num_pins() / dev_w_; }
+  // Code positions of device d, and the device of a position (-1 for an address position).
+  std::vector<int> device_positions(int d) const;
+  int device_of(int pos) const;
   int num_pins() const { return num_dq_ + NUM_CHECK; }
   int code_n() const { return num_pins() + NUM_ADDR; }
   // Codeword symbols (index = position) of a line with its address folded in.
@@ -52,17 +68,25 @@ class RsCodec {
   std::vector<uint8_t> burst_to_symbols(const std::vector<uint8_t>& burst_bits,
                                         uint32_t fold) const;
   std::vector<uint8_t> symbols_to_burst(const std::vector<uint8_t>& sym) const;
-  // Line bytes (line bit = beat * NUM_DQ + dq) to and from data-pin symbols.
-  int classify(const std::vector<uint8_t>& burst_bits, uint32_t addr, bool fold_en) const;
+  // Class of a received burst read at line address addr with the marked devices `marks`.
+  int classify(const std::vector<uint8_t>& burst_bits, uint32_t addr, bool fold_en,
+               const std::vector<int>& marks = std::vector<int>()) const;
+  // Errors-and-erasures decoding and classification of a received word (symbols by position,
+  // the expected address folded in) with the marked devices' positions as erasures.
+  DecResult decode_word(const std::vector<uint8_t>& sym, uint32_t addr,
+                        const std::vector<int>& marks) const;
   const Gf256& gf() const { return gf_; }
   const std::vector<uint8_t>& generator() const { return gen_; }
  private:
-  // Decoder behind the syndromes: returns the class of a word with nonzero syndromes. Today it
-  // reports UE; an errors-and-erasures decoder (key equation, Chien search, Forney) goes here.
-  int decode(const std::vector<uint8_t>& syn) const;
+  // Errata values by position of a word with syndromes syn (S_1..S_8) and the erasure
+  // positions; false on a decoder failure (locator degree beyond 8 - f over 2, roots in the
+  // shortened code fewer than its degree, a zero value at a located position).
+  bool solve(const std::vector<uint8_t>& syn, const std::vector<int>& erasures,
+             std::map<int, uint8_t>* values) const;
   Gf256 gf_;
   std::vector<uint8_t> gen_;  // g[0..8], g[8] = 1
   int num_dq_;
+  int dev_w_;
 };
 
 struct AddrMap {
@@ -110,6 +134,7 @@ class Model {
   RsCodec codec;
   AddrMap amap;
   bool fold_en = true;
+  std::vector<int> marks;     // devices marked failed (erasures), as the decoder applies them
   int line_bytes() const { return codec.num_dq(); }
   // Memory.
   void preload(uint32_t line, const std::vector<uint8_t>& data);

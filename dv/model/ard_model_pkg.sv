@@ -1,6 +1,6 @@
 // ard_model_pkg: DPI-C imports of the C++ transaction model (dv/model/ard_model.cpp): address
-// map, RS codec (encode, syndromes, classification, self-check) and the memory model with its
-// byte candidates. Lines and bursts are passed at the widest configuration's size (512 and 576
+// map, RS codec (encode, syndromes, decoder and classification with marked devices, self-checks
+// against the galois vectors) and the memory model with its byte candidates. Lines and bursts are passed at the widest configuration's size (512 and 576
 // bits); the model uses the low NUM_DQ x 8 and NUM_PINS x 8 bits.
 package ard_model_pkg;
 
@@ -52,6 +52,20 @@ package ard_model_pkg;
   import "DPI-C" function int ard_model_classify(
     input model_burst_t burst,
     input int line_addr
+  );
+  // Marked devices applied by the model's decoder (bit k of valid: mark k; x8 uses mark 0).
+  import "DPI-C" function void ard_model_set_marks(
+    input int valid,
+    input int dev0,
+    input int dev1
+  );
+  // Class of a received burst read at line_addr with the model's marks; line gets the data
+  // delivered (corrected for CLEAN and CE), addr_rx the reconstructed received address.
+  import "DPI-C" function int ard_model_decode(
+    input model_burst_t burst,
+    input int line_addr,
+    output model_line_t line,
+    output int addr_rx
   );
   import "DPI-C" function void ard_model_extract(
     input model_burst_t burst,
@@ -105,6 +119,11 @@ package ard_model_pkg;
   import "DPI-C" function int ard_model_rs_selfcheck(
     input string path,
     input int num_dq
+  );
+  import "DPI-C" function int ard_model_dec_selfcheck(
+    input string path,
+    input int num_dq,
+    input int dev_w
   );
 
 endpackage
