@@ -260,9 +260,13 @@ bool RsCodec::solve(const std::vector<uint8_t>& syn, const std::vector<int>& era
 
 DecResult RsCodec::decode_word(const std::vector<uint8_t>& sym, uint32_t addr,
                                const std::vector<int>& marks) const {
+  return decode_syndromes(syndromes(sym), addr, marks);
+}
+
+DecResult RsCodec::decode_syndromes(const std::vector<uint8_t>& s, uint32_t addr,
+                                    const std::vector<int>& marks) const {
   DecResult res;
   res.addr_rx = addr;
-  std::vector<uint8_t> s = syndromes(sym);
   bool zero = true;
   for (uint8_t v : s) zero &= (v == 0);
   if (zero) return res;

@@ -75,6 +75,9 @@ class RsCodec {
   // the expected address folded in) with the marked devices' positions as erasures.
   DecResult decode_word(const std::vector<uint8_t>& sym, uint32_t addr,
                         const std::vector<int>& marks) const;
+  // The same from the syndromes S_1..S_8 of the word (what the decoder receives).
+  DecResult decode_syndromes(const std::vector<uint8_t>& syn, uint32_t addr,
+                             const std::vector<int>& marks) const;
   const Gf256& gf() const { return gf_; }
   const std::vector<uint8_t>& generator() const { return gen_; }
  private:
