@@ -2,7 +2,8 @@
 // points: burst type x size x length, response kinds, turnaround kinds between column commands
 // (with write CRC off and on), estimated queue levels (AXI lines accepted less DFI column
 // commands issued), and error type x command x pin group from the injection records. Plain
-// crosses only; results are read from the coverage data file.
+// crosses only; results are read from the coverage data file. ECC: decoded class x error source
+// x error shape x marked devices (cg_ecc).
 class ard_cov extends ard_axi_listener;
 
   localparam int unsigned RDQ = ard_tb_cfg_pkg::TB_CFG.RDQ_DEPTH;
@@ -42,6 +43,29 @@ class ard_cov extends ard_axi_listener;
   int        s_err_type;
   int        s_err_cmd;
   int        s_err_pin;    // pin group or device
+  // ECC: decoded class (ard_pkg::err_class_e numbering) x source of the error x its shape x
+  // number of marked devices, sampled per read line whose class the model predicts or the test
+  // knows.
+  typedef enum int {
+    ES_RD_DATA,    // device-model data fault on read
+    ES_CA_RD,      // command/address error on RD
+    ES_CA_WR,      // command/address error on WR (line written elsewhere)
+    ES_POISON,     // line written poisoned
+    ES_MARK_RACE   // device marked while the read is in flight
+  } ecc_src_e;
+  typedef enum int {
+    SH_NONE,       // no error on the line
+    SH_PIN1,       // one pin
+    SH_PIN2,       // two pins of one device
+    SH_DEV,        // a whole device
+    SH_DEV_PIN,    // a whole device and one pin of another device
+    SH_DEV2,       // two whole devices
+    SH_ADDR        // address symbols (wrong line, poison)
+  } ecc_shape_e;
+  int        s_ecc_cls;
+  int        s_ecc_src;
+  int        s_ecc_shape;
+  int        s_ecc_marks;
 
   covergroup cg_burst;
     cp_burst: coverpoint s_burst {bins fixed = {0}; bins incr = {1}; bins wrap = {2};}
@@ -98,7 +122,18 @@ class ard_cov extends ard_axi_listener;
     x_err: cross cp_type, cp_cmd, cp_pin;
   endgroup
 
+  covergroup cg_ecc;
+    cp_cls: coverpoint s_ecc_cls {
+      bins none = {0}; bins ce = {1}; bins addr = {2}; bins poison = {3}; bins ue = {4};
+    }
+    cp_src: coverpoint s_ecc_src {bins s[] = {[0 : 4]};}
+    cp_shape: coverpoint s_ecc_shape {bins s[] = {[0 : 6]};}
+    cp_marks: coverpoint s_ecc_marks {bins m[] = {[0 : 2]};}
+    x_ecc: cross cp_cls, cp_src, cp_shape, cp_marks;
+  endgroup
+
   function new();
+    cg_ecc = new();
     cg_burst = new();
     cg_resp = new();
     cg_turn = new();
@@ -135,6 +170,14 @@ class ard_cov extends ard_axi_listener;
     s_err_cmd = cmd;
     s_err_pin = pin;
     cg_err.sample();
+  endfunction
+
+  function void sample_ecc(int cls, int src, int shape, int marks);
+    s_ecc_cls = cls;
+    s_ecc_src = src;
+    s_ecc_shape = shape;
+    s_ecc_marks = marks;
+    cg_ecc.sample();
   endfunction
 
   virtual function void on_aw(int unsigned port, ard_axi_txn t);

@@ -1,5 +1,6 @@
 // ard_sb_rec: scoreboard state of one AXI transaction in flight: the observed transaction, its
-// model handle and mapping, the beats seen so far and the error responses it may receive.
+// model handle and mapping, the beats seen so far, the error responses it may receive and the
+// decoder class the model predicts for each of its lines.
 class ard_sb_rec;
   ard_axi_txn  t;
   int          h;          // model write handle (writes)
@@ -10,6 +11,12 @@ class ard_sb_rec;
   int unsigned beats;      // W beats (writes) or R beats (reads) seen
   longint      t_addr;
   bit          slverr_ok;  // an injected fault was active: an error response is acceptable
+  // Reads: class the C++ model predicts per line for the burst the device returns (injected
+  // read faults and marks applied); lines without an entry have no prediction.
+  int          pred_cls[int];
+  bit          pred_persistent;  // the predicted fault is seen by every retry as well
+  // Writes: issued while a command/address error on WR was injected (may have missed its line).
+  bit          at_risk;
 
   function new(ard_axi_txn txn);
     t         = txn;
@@ -20,5 +27,7 @@ class ard_sb_rec;
     beats     = 0;
     t_addr    = txn.t_addr;
     slverr_ok = 1'b0;
+    pred_persistent = 1'b0;
+    at_risk   = 1'b0;
   endfunction
 endclass

@@ -9,6 +9,13 @@
 // of a poisoned, unwritten or reset-cut line may be answered with SLVERR; while a fault is
 // injected (fault_window) SLVERR is accepted for any read. OKAY with a byte that matches no
 // candidate is always an error.
+// Decoder classes: with read faults announced by the test (add_rd_fault) and the marked devices
+// (set_marks), every line of a read is predicted at its AR by the C++ model's decoder on the
+// burst the device model holds with the faults applied: CLEAN or CE must be answered OKAY with
+// correct data, POISON with SLVERR, ADDR and UE with SLVERR when the fault persists over the
+// retries. Writes issued while wr_at_risk is set (a command/address error on WR) may have missed
+// their line: their old values stay candidates, and an OKAY read of such a line that does not
+// return the written data is counted as a write escape (printed).
 class ard_scoreboard extends ard_axi_listener;
 
   localparam int unsigned DATA_W = ard_tb_cfg_pkg::TB_DATA_W;
@@ -33,6 +40,32 @@ class ard_scoreboard extends ard_axi_listener;
   int unsigned n_r_by_resp[4];
   int unsigned n_err_accepted;     // error responses accepted under an injected fault
   int unsigned n_bytes_checked;
+  // Decoder class prediction.
+  typedef struct {
+    bit          is_device;
+    int unsigned index;
+    bit [7:0]    pattern;
+  } rd_fault_t;
+  ard_ddr4_model_t ddr;            // device model storage (set by the test)
+  rd_fault_t   rd_faults[$];
+  bit          pred_en;
+  bit          pred_persistent;
+  bit [1:0]    mark_valid;
+  int unsigned mark_dev[2];
+  int unsigned n_pred[5];          // predicted lines per class (read beats' lines)
+  int unsigned n_pred_checked;     // beats checked against a prediction
+  // Writes with a command/address error.
+  int unsigned wr_at_risk;         // > 0: writes now are at risk
+  bit [7:0]    risk_val[int][int]; // line, byte offset -> value written by an at-risk write
+  int unsigned n_wr_escapes;       // reads of at-risk lines that returned stale data with OKAY
+  int unsigned n_wr_risk_lines;
+  // Responses per line (read beats), for directed tests.
+  int unsigned line_okay[int];
+  int unsigned line_slverr[int];
+  // ECC coverage of predicted lines: source and shape of the injected error (set by the test).
+  ard_cov      cov;
+  int          cov_src;
+  int          cov_shape;
 
   function new();
     errors = 0;
@@ -45,6 +78,80 @@ class ard_scoreboard extends ard_axi_listener;
     foreach (n_b_by_resp[i]) n_b_by_resp[i] = 0;
     foreach (n_r_by_resp[i]) n_r_by_resp[i] = 0;
     foreach (r_active[p]) r_active[p] = null;
+    ddr = null;
+    pred_en = 1'b0;
+    pred_persistent = 1'b1;
+    mark_valid = '0;
+    mark_dev = '{0, 0};
+    foreach (n_pred[i]) n_pred[i] = 0;
+    n_pred_checked = 0;
+    wr_at_risk = 0;
+    n_wr_escapes = 0;
+    n_wr_risk_lines = 0;
+    cov = null;
+    cov_src = 0;
+    cov_shape = 0;
+  endfunction
+
+  // Prediction of the decoder class with no injected read fault (poisoned or marked lines).
+  function void enable_pred(bit persistent = 1'b1);
+    pred_en = 1'b1;
+    pred_persistent = persistent;
+  endfunction
+
+  function int unsigned num_marks();
+    return int'(mark_valid[0]) + ((ard_tb_cfg_pkg::TB_DEV_W == 4) ? int'(mark_valid[1]) : 0);
+  endfunction
+
+  // -------------------------------------------------------------------------------------------
+  // Decoder class prediction
+  // -------------------------------------------------------------------------------------------
+  // Read faults of the device model that the test injects (same arguments as
+  // inject_data_fault); prediction is on while at least one is announced.
+  function void add_rd_fault(bit is_device, int unsigned index, bit [7:0] pattern, bit persistent);
+    rd_fault_t f;
+    f.is_device = is_device;
+    f.index = index;
+    f.pattern = pattern;
+    rd_faults.push_back(f);
+    pred_en = 1'b1;
+    pred_persistent = persistent;
+  endfunction
+
+  function void clear_rd_faults();
+    rd_faults.delete();
+    pred_en = 1'b0;
+  endfunction
+
+  function void set_marks(bit [1:0] valid, int unsigned dev0, int unsigned dev1);
+    mark_valid = valid;
+    mark_dev[0] = dev0;
+    mark_dev[1] = dev1;
+    ard_model_pkg::ard_model_set_marks(int'(valid), int'(dev0), int'(dev1));
+  endfunction
+
+  // Class of line la as the device would return it now, with the announced faults.
+  function int predict_line(int la);
+    logic [ard_tb_cfg_pkg::TB_NUM_PINS*8-1:0] raw;
+    ard_model_pkg::model_burst_t burst;
+    ard_model_pkg::model_line_t  line;
+    int unsigned first;
+    int unsigned width;
+    int arx;
+    void'(ddr.peek(la, raw));
+    foreach (rd_faults[k]) begin
+      first = rd_faults[k].is_device ? rd_faults[k].index * ard_tb_cfg_pkg::TB_DEV_W :
+          rd_faults[k].index;
+      width = rd_faults[k].is_device ? ard_tb_cfg_pkg::TB_DEV_W : 1;
+      for (int unsigned pin = first; pin < first + width; pin++) begin
+        for (int beat = 0; beat < 8; beat++) begin
+          raw[beat*ard_tb_cfg_pkg::TB_NUM_PINS+pin] ^= rd_faults[k].pattern[beat];
+        end
+      end
+    end
+    burst = '0;
+    burst[ard_tb_cfg_pkg::TB_NUM_PINS*8-1:0] = raw;
+    return ard_model_pkg::ard_model_decode(burst, la, line, arx);
   endfunction
 
   function void fail(string msg);
@@ -78,6 +185,7 @@ class ard_scoreboard extends ard_axi_listener;
     int        line;
     int        offs;
     r = new(t);
+    r.at_risk = (wr_at_risk > 0);
     r.h = ard_model_pkg::ard_model_wr_begin(longint'($time));
     r.mapped = beat_line(t, 0, line, offs);
     if (r.mapped) begin
@@ -118,6 +226,12 @@ class ard_scoreboard extends ard_axi_listener;
     for (int unsigned b = 0; b < STRB_W; b++) begin
       if (strb[b]) begin
         ard_model_pkg::ard_model_wr_byte(r.h, line, offs + int'(b), int'(data[b*8+:8]));
+        if (r.at_risk) begin
+          if (!risk_val.exists(line)) n_wr_risk_lines++;
+          risk_val[line][offs+int'(b)] = data[b*8+:8];
+        end else if (risk_val.exists(line)) begin
+          risk_val.delete(line);
+        end
       end
     end
   endfunction
@@ -174,7 +288,8 @@ class ard_scoreboard extends ard_axi_listener;
       end
       foreach (r.wpar_lines[k]) ard_model_pkg::ard_model_wr_poison(r.h, r.wpar_lines[k]);
     end
-    ard_model_pkg::ard_model_wr_end(r.h, longint'($time), int'(ok));
+    // A write at risk may have missed its line: the old values stay candidates.
+    ard_model_pkg::ard_model_wr_end(r.h, longint'($time), int'(ok && !r.at_risk));
   endfunction
 
   // -------------------------------------------------------------------------------------------
@@ -187,6 +302,17 @@ class ard_scoreboard extends ard_axi_listener;
     r = new(t);
     r.mapped = beat_line(t, 0, line, offs);
     r.slverr_ok = (fault_window > 0);
+    if (pred_en && r.mapped && ddr != null && !t.corrupt_addr_par) begin
+      r.pred_persistent = pred_persistent;
+      for (int unsigned i = 0; i < t.num_beats(); i++) begin
+        void'(beat_line(t, i, line, offs));
+        if (!r.pred_cls.exists(line)) begin
+          r.pred_cls[line] = predict_line(line);
+          if (r.pred_cls[line] >= 0 && r.pred_cls[line] < 5) n_pred[r.pred_cls[line]]++;
+          if (cov != null) cov.sample_ecc(r.pred_cls[line], cov_src, cov_shape, num_marks());
+        end
+      end
+    end
     rd_pend[port].push_back(r);
     n_rd++;
   endfunction
@@ -271,6 +397,7 @@ class ard_scoreboard extends ard_axi_listener;
     void'(beat_line(r.t, beat, line, offs));
     all_match = 1'b1;
     err_ok = r.slverr_ok || (fault_window > 0);
+    if (r.pred_cls.exists(line) && r.pred_cls[line] >= ard_model_pkg::MODEL_ERR_ADDR) err_ok = 1'b1;
     bad_lane = -1;
     for (int unsigned b = 0; b < STRB_W; b++) begin
       if (!lanes[b]) continue;
@@ -325,6 +452,55 @@ class ard_scoreboard extends ard_axi_listener;
              ));
       end
     endcase
+    if (r.pred_cls.exists(line)) check_pred(port, r, line, beat, resp);
+    if (resp == 2'b00) line_okay[line] = line_okay.exists(line) ? line_okay[line] + 1 : 1;
+    if (resp == 2'b10) line_slverr[line] = line_slverr.exists(line) ? line_slverr[line] + 1 : 1;
+    if (resp == 2'b00 && risk_val.exists(line)) check_risk(line, offs, lanes, data);
+  endfunction
+
+  // The response of one beat against the class the model predicted for its line.
+  function void check_pred(int unsigned port, ard_sb_rec r, int line, int unsigned beat,
+                           bit [1:0] resp);
+    int  c;
+    bit  ok;
+    c = r.pred_cls[line];
+    n_pred_checked++;
+    case (c)
+      ard_model_pkg::MODEL_ERR_NONE, ard_model_pkg::MODEL_ERR_CE: ok = (resp == 2'b00);
+      ard_model_pkg::MODEL_ERR_POISON: ok = (resp == 2'b10);
+      default: ok = (resp == 2'b10) || !r.pred_persistent;
+    endcase
+    if (!ok) begin
+      fail($sformatf(
+           "port %0d: RRESP=%0d where the model predicts class %0d (line %08h, beat %0d of %s)",
+           port,
+           resp,
+           c,
+           line,
+           beat,
+           r.t.sprint()
+           ));
+    end
+  endfunction
+
+  // OKAY read of a line written by an at-risk write: stale data is a write escape.
+  function void check_risk(int line, int offs, bit [STRB_W-1:0] lanes, bit [DATA_W-1:0] data);
+    bit stale;
+    stale = 1'b0;
+    for (int unsigned b = 0; b < STRB_W; b++) begin
+      if (lanes[b] && risk_val[line].exists(
+              offs + int'(b)
+          ) && risk_val[line][offs+int'(b)] != data[b*8+:8]) begin
+        stale = 1'b1;
+      end
+    end
+    if (stale) begin
+      // Counted once: the line's old value is accepted from now on like any other candidate.
+      risk_val.delete(line);
+      n_wr_escapes++;
+      $display("SCOREBOARD: write escape: line %08h read OKAY with data older than its last write",
+               line);
+    end
   endfunction
 
   // A port reset drops its transactions; writes in flight may or may not have been stored.
@@ -372,6 +548,10 @@ class ard_scoreboard extends ard_axi_listener;
              n_r_by_resp[3]);
     $display("SCOREBOARD: error responses under injected faults %0d, errors %0d", n_err_accepted,
              errors);
+    $display("SCOREBOARD: predicted lines CLEAN/CE/ADDR/POISON/UE %0d/%0d/%0d/%0d/%0d, %0d beats",
+             n_pred[0], n_pred[1], n_pred[2], n_pred[3], n_pred[4], n_pred_checked);
+    $display("SCOREBOARD: write escapes %0d (reads of %0d lines written under a CA error)",
+             n_wr_escapes, n_wr_risk_lines);
   endfunction
 
 endclass
