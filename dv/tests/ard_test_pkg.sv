@@ -15,6 +15,7 @@ package ard_test_pkg;
   `include "ard_test_decerr.svh"
   `include "ard_test_backpressure.svh"
   `include "ard_test_reset.svh"
+  `include "ard_test_ecc_base.svh"
   `include "ard_test_rd_fault.svh"
   `include "ard_test_wr_fault.svh"
   `include "ard_test_wr_crc.svh"
