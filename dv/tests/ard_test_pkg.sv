@@ -30,6 +30,7 @@ package ard_test_pkg;
   `include "ard_test_perf_rand2r.svh"
   `include "ard_test_perf_starve.svh"
   `include "ard_test_perf_idle_lat.svh"
+  `include "ard_test_ecc_mark.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -115,6 +116,10 @@ package ard_test_pkg;
       end
       "perf_idle_lat": begin
         ard_test_perf_idle_lat t = new(env, name, seed);
+        return t;
+      end
+      "ecc_mark": begin
+        ard_test_ecc_mark t = new(env, name, seed);
         return t;
       end
       default: return null;
