@@ -32,6 +32,7 @@ package ard_test_pkg;
   `include "ard_test_perf_idle_lat.svh"
   `include "ard_test_ecc_mark.svh"
   `include "ard_test_ecc_ca_rd.svh"
+  `include "ard_test_ecc_ca_wr.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -125,6 +126,10 @@ package ard_test_pkg;
       end
       "ecc_ca_rd": begin
         ard_test_ecc_ca_rd t = new(env, name, seed);
+        return t;
+      end
+      "ecc_ca_wr": begin
+        ard_test_ecc_ca_wr t = new(env, name, seed);
         return t;
       end
       default: return null;
