@@ -34,6 +34,7 @@ package ard_test_pkg;
   `include "ard_test_ecc_ca_rd.svh"
   `include "ard_test_ecc_ca_wr.svh"
   `include "ard_test_ecc_poison.svh"
+  `include "ard_test_ecc_mark_race.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -135,6 +136,10 @@ package ard_test_pkg;
       end
       "ecc_poison": begin
         ard_test_ecc_poison t = new(env, name, seed);
+        return t;
+      end
+      "ecc_mark_race": begin
+        ard_test_ecc_mark_race t = new(env, name, seed);
         return t;
       end
       default: return null;
