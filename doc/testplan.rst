@@ -230,9 +230,81 @@ Collected with covergroups (plain crosses), read from the coverage data file:
   9..16, 17..256} (WRAP only 2, 4, 8, 16).
 * queue occupancy: read and write queue levels {empty, 1..25 %, 26..50 %, 51..75 %, 76..99 %,
   full}, and the write queue at ``wr_hi_wm`` and ``wr_lo_wm``.
+* ECC: decoded class {CLEAN, CE, ADDR, POISON, UE} x source {data fault on read, CA error on RD,
+  CA error on WR, poisoned line, mark during a read} x shape {none, 1 pin, 2 pins of one device,
+  whole device, device and pin, two devices, address symbols} x marked devices {0, 1, 2}, per
+  read line whose class the model predicts or the directed test knows.
 * turnaround kinds (from the model's ``last_cmd_*`` fields): RD->RD and WR->WR {same bank group,
   other bank group, other rank}, RD->WR, WR->RD {same bank group, other bank group, other rank},
   ACT->ACT {same bank group, other bank group, tFAW-limited}, each with write CRC off and on.
+
+ECC decoder verification
+========================
+
+Expected values come from two implementations written from the decoder policy of the
+specification, neither from the design: the galois package (``dv/model/gen_dec_vectors.py``,
+the package's Reed-Solomon decoder with erasures on the shortened code, then the policy's
+classification) and the C++ model's own decoder (``dv/model/ard_model.cpp``: Berlekamp-Massey
+started from the erasure locator, Chien search over positions 0..n-1, Forney values). The model
+is checked against the galois vectors at the start of every ECC top-level test.
+
+Decoder vectors (``dv/tests/cases/dec_<config>.txt``, generated, committed with their
+generator, regenerated and compared by ``make test``): per configuration, 80 lines of each kind
+(40 of the smaller kinds): no error (some with marks); 1..4 symbol errors in one device (data
+and check devices); 1..4 address symbol errors (read at a wrong address); address plus data
+errors; the poison pattern; errors in two devices (UE); one marked device with errors only in it
+(x8: with a random second mark, which the decoder must ignore); x4 only: one mark plus 1..2
+errors in one other device (CE), one mark plus errors in two devices (UE), one mark plus 1..2
+address errors (ADDR), two marks; beyond the capacity: 5..8 random errors, 5..8 errors in two
+devices (x8: in one device), errors outside the marks with f = 8, one x4 mark plus 3 errors,
+and a poisoned line read with a mark. Inside the policy the generator asserts that galois
+returns exactly the injected pattern.
+
+Decisions where the policy text leaves a choice (the testbench checks these):
+
+* ``o_err_pos`` holds the positions with a nonzero correction: located errors and erasure
+  positions whose value is nonzero; an erased symbol that was right (value zero) is not set.
+  ``o_err_num`` counts them. Both are zero for CLEAN and UE.
+* ``o_err_dev`` is checked only for CE with at least one located error (outside the marks).
+* ``o_mark_used`` is checked for every class but CLEAN; at automotive-x8 mark 1 is never used.
+* Beyond the capacity the expected class and corrections are still the policy's decoding (the
+  decoding is unique whenever 2e + f <= 8 has a solution), so the design must match them there
+  too; miscorrections there (a correction other than the injected pattern) are counted.
+
+Unit test ``dv/unit/ecc_dec`` (both configurations in one build, seeds in ``seeds``):
+
+1. latency, one line at a time into an empty decoder, ``i_ready`` high: added cycles (output
+   transfer cycle minus acceptance cycle) 0 for clean lines, at most 8 on the erasure path
+   (marks only), at most 8 for corrected lines on the slow path; UE lines are reported;
+2. throughput, ``i_ready`` high: 48 erasure-only lines back to back accepted one per cycle; 48
+   slow-path lines back to back accepted at least every 4 cycles (largest gap reported);
+3. every vector once, shuffled, with random idle gaps (random values on every input while
+   ``i_valid`` is low, marks included), and ``i_ready`` high, 70 % or 25 % of the cycles.
+
+Every output transfer is compared with the oldest accepted line (tag order, class, data,
+``o_addr_rx``, ``o_err_pos``, ``o_err_num``, ``o_err_dev``, ``o_mark_used``, ``o_syndrome``);
+the outputs must hold while ``i_ready`` is low; ``TEST PASSED`` needs every vector checked.
+
+Top-level ECC tests (scoreboard class prediction: at each AR the model decodes the burst the
+device model holds, with the announced read faults and marks; CLEAN and CE lines must be OKAY
+with correct data, POISON SLVERR, ADDR and UE under a persistent fault SLVERR):
+
+* ``rd_fault``: one pin, two pins of one device, a whole device (x8: four pins of one device) on
+  read, persistent, under random reads: CE, OKAY with corrected data; a single-shot fault.
+* ``ecc_mark``: marks through DEV_MARK; x4: a marked device's whole-device fault plus a pin of
+  another device, then two marked devices; x8: a marked whole device. CE, OKAY.
+* ``ecc_ca_rd``: a column pin flipped on one RD: ADDR, retried, OKAY with correct data; random
+  1-pin, 2-pin and all-pin RD errors: correct data or SLVERR.
+* ``ecc_ca_wr``: a column pin flipped on one WR: the overwritten line answers SLVERR after
+  1 + retry_max reads; the stale intended line is a write escape (counted and printed); random
+  1-pin and 2-pin WR errors under traffic.
+* ``ecc_poison``: partial writes to never-written lines (written poisoned): SLVERR after one DFI
+  read (no retry); rewritten lines answer OKAY.
+* ``ecc_mark_race``: DEV_MARK written 0..24 cycles after the read's RD command, on lines that
+  are UE without the mark and CE with it: OKAY with correct data either way.
+
+Tests that cannot pass until the decoder, the DEV_MARK register and POISON classification are
+built are listed in ``dv/tests/known_issues.txt`` with their reasons.
 
 Device model checks
 ===================
