@@ -1,7 +1,8 @@
 // ecc_dec_env: the unit test of one ard_ecc_dec configuration. Reads the decoder vectors, then
 // runs three phases, every output checked by ecc_dec_checker:
-// 1. latency: one line at a time into an empty decoder, i_ready high; the added cycles per path
-//    must be 0 (clean), <= 8 (erasure path, marks only) and <= 8 (slow path, corrected lines);
+// 1. latency: one line at a time into an empty decoder, i_ready high, lines of each path drawn
+//    at random; the added cycles must be 0 (clean), <= 8 (erasure path, marks only) and <= 8
+//    (slow path, corrected lines);
 // 2. throughput, i_ready high: erasure-only lines back to back must be accepted one per cycle;
 //    slow-path lines back to back must be accepted at least every 4 cycles;
 // 3. random: every vector once in random order (classes and marks mixed), random idle gaps and
@@ -103,6 +104,7 @@ class ecc_dec_env #(
     start = cycle;
     while (!(drv.idle() && chk.q.size() == 0)) begin
       if (cycle - start > PHASE_CYCLES) begin
+        if (chk.q.size() > 0) $display("  oldest line in the decoder: %s", chk.q[0].v.sprint());
         fail($sformatf("%s: time-out, %0d lines not delivered", phase, chk.q.size() + drv.q.size()
              ));
         chk.q.delete();
@@ -116,16 +118,19 @@ class ecc_dec_env #(
   task phase_latency();
     int unsigned n[3];
     int p;
+    vec_t order[$];
     chk.ready_pct = 100;
     chk.measure = 1'b1;
     drv.gap_pct = 0;
     n = '{0, 0, 0};
-    foreach (vecs[i]) begin
-      p = chk.path_of(vecs[i]);
+    order = vecs;
+    order.shuffle();
+    foreach (order[i]) begin
+      p = chk.path_of(order[i]);
       if (p > 2) p = 2;
       if (n[p] >= N_LAT) continue;
       n[p]++;
-      drv.push(vecs[i]);
+      drv.push(order[i]);
       run_until_empty("latency");
       repeat (2) step();
     end
@@ -156,6 +161,7 @@ class ecc_dec_env #(
 
   // Lines of one path back to back; returns the largest and the mean acceptance gap.
   task burst(bit erasure, output int unsigned gap_max, output real gap_avg);
+    vec_t order[$];
     int unsigned n;
     longint prev;
     longint first;
@@ -163,12 +169,14 @@ class ecc_dec_env #(
     chk.ready_pct = 100;
     drv.gap_pct = 0;
     n = 0;
-    foreach (vecs[i]) begin
+    order = vecs;
+    order.shuffle();
+    foreach (order[i]) begin
       if (n >= N_BURST) break;
-      if (erasure ? !vecs[i].erasure_only() :
-          (vecs[i].cls == ard_pkg::ERR_NONE || vecs[i].erasure_only()))
+      if (erasure ? !order[i].erasure_only() :
+          (order[i].cls == ard_pkg::ERR_NONE || order[i].erasure_only()))
         continue;
-      drv.push(vecs[i]);
+      drv.push(order[i]);
       n++;
     end
     gap_max = 0;
@@ -245,7 +253,9 @@ class ecc_dec_env #(
     if (vecs.size() == 0) return;
     drv.drive_idle_values();
     vif.i_ready <= 1'b1;
-    wait (vif.rst_n === 1'b1);
+    // The reset must be seen low first: with random initial values rst_n may read 1 at time 0.
+    while (vif.rst_n !== 1'b0) @(vif.rst_n);
+    while (vif.rst_n !== 1'b1) @(vif.rst_n);
     repeat (2) @(posedge vif.clk);
     phase_latency();
     phase_throughput();
