@@ -15,6 +15,7 @@ package ard_test_pkg;
   `include "ard_test_decerr.svh"
   `include "ard_test_backpressure.svh"
   `include "ard_test_reset.svh"
+  `include "ard_test_ecc_base.svh"
   `include "ard_test_rd_fault.svh"
   `include "ard_test_wr_fault.svh"
   `include "ard_test_wr_crc.svh"
@@ -33,6 +34,11 @@ package ard_test_pkg;
   `include "ard_test_init.svh"
   `include "ard_test_refresh.svh"
   `include "ard_test_scrub.svh"
+  `include "ard_test_ecc_mark.svh"
+  `include "ard_test_ecc_ca_rd.svh"
+  `include "ard_test_ecc_ca_wr.svh"
+  `include "ard_test_ecc_poison.svh"
+  `include "ard_test_ecc_mark_race.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -134,6 +140,26 @@ package ard_test_pkg;
       end
       "scrub": begin
         ard_test_scrub t = new(env, name, seed);
+        return t;
+      end
+      "ecc_mark": begin
+        ard_test_ecc_mark t = new(env, name, seed);
+        return t;
+      end
+      "ecc_ca_rd": begin
+        ard_test_ecc_ca_rd t = new(env, name, seed);
+        return t;
+      end
+      "ecc_ca_wr": begin
+        ard_test_ecc_ca_wr t = new(env, name, seed);
+        return t;
+      end
+      "ecc_poison": begin
+        ard_test_ecc_poison t = new(env, name, seed);
+        return t;
+      end
+      "ecc_mark_race": begin
+        ard_test_ecc_mark_race t = new(env, name, seed);
         return t;
       end
       default: return null;
