@@ -171,11 +171,15 @@ path under the inverse of the byte mask and the entry becomes whole.
 Command path
 ============
 
-The scheduler is a two-stage pipeline. Stage 1 (cycle *c*) forms per-entry eligibility from
-the queues (pending, row-hit tag, bank state) and the timing engine's answers; stage 2
-(cycle *c+1*) picks with age matrices and registers one row command and one column command
-into ``o_row_cmd`` / ``o_col_cmd`` (cycle *c+2*), each with its DFI phase, never the same phase.
-``ard_dfi_cmd`` registers them onto the DFI in cycle *c+3*.
+The scheduler is a two-stage pipeline. Stage 1 (cycle *c*) forms per-bank eligibility from the
+bank state, per-bank summaries of the queues (pending hits, starved entries) and the timing
+engine's answers; stage 2 (cycle *c+1*) applies the previous pick per bank, combines each
+entry's own state (pending, row-hit tag) with one lookup of its bank's bits, picks with the
+queues' age matrices and registers one row command and one column command into ``o_row_cmd`` /
+``o_col_cmd`` (cycle *c+2*), each with its DFI phase, never the same phase. ``ard_dfi_cmd``
+registers them onto the DFI in cycle *c+3*. A queued entry visible in *c+1* is picked in that
+cycle; an idle read row hit is taken straight from its queue insert into the output register
+(idle fast path, see doc/units/sched.rst).
 
 Timing contract: ``ard_timing`` absorbs ``o_row_cmd`` / ``o_col_cmd`` every cycle. Its answer in
 cycle *c* (earliest legal phase, or blocked, per bank and command class, and per rank for the
@@ -232,6 +236,37 @@ DFI conventions
   phase (tphy_wrdata = 0); ``dfi_rddata_en`` is ``trddata_en`` phases after the RD phase;
   ``dfi_rddata_valid`` with the data ``tphy_rdlat`` phases after ``dfi_rddata_en``. The test plan's
   PHY adds 2 nCK in each direction: tphy_wrlat = WL - 2, trddata_en = RL - 2.
+
+Latency budget
+==============
+
+Idle row-hit read of a clean line, AR handshake to the first R beat, less the PHY read latency
+(DFI RD command to the first ``dfi_rddata_valid`` phase), in controller cycles (2.5 ns); target
+at most 12. Per unit, as built (the AXI port clock at 2 ns makes the crossings fractional):
+
+==============================================  ======  ============================================
+step                                            cycles  unit
+==============================================  ======  ============================================
+AR channel crossing (write pointer register,    3-3.5   ``ard_async_fifo`` in ``ard_port``
+2-flop synchronizer, registered empty flag)
+burst decode, address map, line request         1       ``ard_port_rd`` (registered request)
+register
+grant, idle bypass of the CAM, read-queue       1       ``ard_arb`` (compare stage register)
+insert
+idle fast path into the command register        1       ``ard_sched`` (``o_col_cmd``)
+DFI command output register                     1       ``ard_dfi_cmd``
+*PHY read latency (not counted)*                --      trddata_en + tphy_rdlat phases
+capture and syndromes                           1       ``ard_rdret`` (capture register)
+reorder-buffer bypass to the R FIFO             1       ``ard_port_rob`` (output register)
+R channel crossing and output                   2.5-3   ``ard_async_fifo`` in ``ard_port``
+==============================================  ======  ============================================
+
+Measured by ``perf_idle_lat`` (server-rdimm, refresh off; the refresh manager is not on main):
+AR handshake to the DFI RD command 7.6 to 8.0 cycles, first read-valid phase to the first R
+beat 4.6 to 5.0 cycles; in total 12.2 to 13.0 cycles beyond the PHY read latency depending on
+the phase of the port clock. The target is missed by a fraction of a cycle to one cycle: each
+crossing costs a registered empty flag beside its synchronizer. A corrected line (one pin fault)
+takes the slow path, which is not yet on main (the line is answered SLVERR after its retries).
 
 Errors and reactions
 ====================

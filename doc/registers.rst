@@ -214,12 +214,12 @@ Line-address bit *i* (0..30) takes AXI address bit ``sel[i]``; a selector of 63 
    * - 0x120
      - AMAP_BG_XOR0
      - RW
-     - 0x00000000
+     - 0x0002AAAA
      - [17:0] bg[0] ^= ^(row & mask)
    * - 0x124
      - AMAP_BG_XOR1
      - RW
-     - 0x00000000
+     - 0x00015555
      - [17:0] bg[1] ^= ^(row & mask)
    * - 0x128
      - AMAP_RANK_XOR0
@@ -241,11 +241,26 @@ Line-address bit *i* (0..30) takes AXI address bit ``sel[i]``; a selector of 63 
      - RW
      - 0x0000FFFF / 0x00000FFF
      - [19:0] highest mapped AXI address [39:20]; outside the window: DECERR
+   * - 0x138
+     - AMAP_BA_XOR0
+     - RW
+     - 0x00015555
+     - [17:0] ba[0] ^= ^(row & mask)
+   * - 0x13C
+     - AMAP_BA_XOR1
+     - RW
+     - 0x0002AAAA
+     - [17:0] ba[1] ^= ^(row & mask)
 
 Default map (both configurations): BG right above the line offset, then the column, BA, row
 (17 bits for x4, 16 for x8) and rank bits; line offset 6 bits (64 B) for server-rdimm and 5
 bits (32 B) for automotive-x8. Window: 64 GiB (server-rdimm, four ranks) / 4 GiB
-(automotive-x8, one rank).
+(automotive-x8, one rank). Hashing: BA[0] and BG[1] are flipped by the parity of the even
+row bits, BA[1] and BG[0] by that of the odd row bits; the rank is not hashed (a stream that
+changed rank every few rows would pay the rank-switch gap). Streams whose addresses differ only
+in row bits (regions a power of two apart) then use different banks at the same offset, and
+consecutive rows of one stream rotate over the banks, so one bank's next row can be opened while
+columns stream to the others. The map stays a bijection for every row.
 
 DRAM timing (tim)
 =================
@@ -481,7 +496,7 @@ Scheduler (sched)
    * - 0x340
      - SCHED_WM
      - RW
-     - 0x08101030 / 0x08100206
+     - 0x20400830 / 0x04080106
      - [6:0] write high watermark, [14:8] low watermark, [22:16] minimum read batch, [30:24] minimum
        write batch
    * - 0x344

@@ -14,6 +14,12 @@ rtl/common/ard_async_fifo.sv
 rtl/common/ard_sync_fifo.sv
 rtl/common/ard_bundle_cdc.sv
 rtl/common/ard_pulse_cdc.sv
+rtl/common/macros/fakeregfile_64x64.sv
+rtl/common/macros/fakeregfile_128x64.sv
+rtl/common/macros/fakeram7_64x256.sv
+rtl/common/macros/fakeram7_128x64.sv
+rtl/common/macros/fakeram7_256x256.sv
+rtl/common/macros/fakeram7_2048x39.sv
 rtl/common/ard_ram_1rw.sv
 rtl/common/ard_ram_1r1w.sv
 rtl/common/ard_clk_gate.sv
@@ -45,6 +51,7 @@ rtl/queue/ard_wrq.sv
 rtl/sched/ard_sched_pkg.sv
 rtl/sched/ard_sched_prio.sv
 rtl/sched/ard_sched_bank.sv
+rtl/sched/ard_sched_bsum.sv
 rtl/sched/ard_sched_elig.sv
 rtl/sched/ard_sched_pick.sv
 rtl/sched/ard_sched_mnt.sv

@@ -74,6 +74,60 @@ static void ard_write_timing(const ard_dev_t *dev, const ard_timing_t *t)
     }
 }
 
+void ard_amap_recommended(const ard_dev_t *dev)
+{
+    uint32_t sel[31];
+    uint32_t pos;
+    uint32_t row_bits;
+    uint32_t rank_bits;
+    uint32_t i;
+    uint32_t k;
+    uint32_t word;
+
+    /* Line offset: 64 B lines with x4 devices (72-bit channel), 32 B with x8 (40-bit). */
+    pos = (dev->dev_w == 4u) ? 6u : 5u;
+    row_bits = (dev->dev_w == 4u) ? 17u : 16u;
+    rank_bits = 0u;
+    while ((1u << rank_bits) < dev->ranks) {
+        rank_bits++;
+    }
+    for (i = 0u; i < 31u; i++) {
+        sel[i] = ARD_AMAP_SEL_ZERO;
+    }
+    for (i = 0u; i < 2u; i++) {
+        sel[27u + i] = pos++; /* BG */
+    }
+    for (i = 0u; i < 7u; i++) {
+        sel[i] = pos++; /* column C9..C3 */
+    }
+    for (i = 0u; i < 2u; i++) {
+        sel[25u + i] = pos++; /* BA */
+    }
+    for (i = 0u; i < row_bits; i++) {
+        sel[7u + i] = pos++; /* row */
+    }
+    for (i = 0u; i < rank_bits; i++) {
+        sel[29u + i] = pos++; /* rank */
+    }
+    for (k = 0u; k < 7u; k++) {
+        word = 0u;
+        for (i = 0u; i < ARD_AMAP_SEL_PER_REG; i++) {
+            if ((k * ARD_AMAP_SEL_PER_REG + i) < 31u) {
+                word |= sel[k * ARD_AMAP_SEL_PER_REG + i] << (ARD_AMAP_SEL_W * i);
+            }
+        }
+        ard_write(dev, ARD_REG_AMAP_SEL(k), word);
+    }
+    ard_write(dev, ARD_REG_AMAP_BG_XOR(0u), 0x2AAAAu);
+    ard_write(dev, ARD_REG_AMAP_BG_XOR(1u), 0x15555u);
+    ard_write(dev, ARD_REG_AMAP_BA_XOR(0u), 0x15555u);
+    ard_write(dev, ARD_REG_AMAP_BA_XOR(1u), 0x2AAAAu);
+    ard_write(dev, ARD_REG_AMAP_RANK_XOR(0u), 0u);
+    ard_write(dev, ARD_REG_AMAP_RANK_XOR(1u), 0u);
+    ard_write(dev, ARD_REG_AMAP_WIN_BASE, 0u);
+    ard_write(dev, ARD_REG_AMAP_WIN_LIMIT, (1u << (pos - 20u)) - 1u);
+}
+
 int ard_init(ard_dev_t *dev, volatile uint32_t *base, const ard_timing_t *t,
              const ard_dfi_lat_t *lat, uint32_t rank_mask)
 {

@@ -71,6 +71,12 @@ void ard_dfi_lat_test_phy(int ca_parity, ard_dfi_lat_t *lat);
 int ard_init(ard_dev_t *dev, volatile uint32_t *base, const ard_timing_t *t,
              const ard_dfi_lat_t *lat, uint32_t rank_mask);
 
+/* Programs the recommended address map (the reset map, see the registers page): BG right above
+ * the line offset, then column, BA, row and rank bits; BG and BA hashed with the parity of the
+ * odd and even row bits, rank not hashed; the window over the populated capacity. Needs
+ * ard_init first (line size, device width and ranks from HWCFG0). */
+void ard_amap_recommended(const ard_dev_t *dev);
+
 /* Takes a snapshot of all counters and reads it. */
 void ard_perf_read(const ard_dev_t *dev, ard_perf_t *perf);
 

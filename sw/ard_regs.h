@@ -87,6 +87,7 @@
 #define ARD_AMAP_XOR_MASK          0x0003FFFFu
 #define ARD_REG_AMAP_WIN_BASE      0x130u
 #define ARD_REG_AMAP_WIN_LIMIT     0x134u
+#define ARD_REG_AMAP_BA_XOR(b)     (0x138u + 4u * (uint32_t)(b)) /* b = 0..1 */
 #define ARD_AMAP_WIN_MASK          0x000FFFFFu
 /* Line-address bits */
 #define ARD_LINE_COL_LSB           0u  /* 7 bits */

@@ -118,23 +118,31 @@ double-bit errors on each of the 300 words (``o_ue`` only).
 RAM wrappers
 ============
 
-``ard_ram_1rw`` (one port) and ``ard_ram_1r1w`` (one read, one write port) are behavioral
-models with registered read data that holds until the next read, no write mask and no reset of
-the storage. In ``ard_ram_1r1w`` a read and a write of one address in one cycle return the old
-data.
+``ard_ram_1rw`` (one port) and ``ard_ram_1r1w`` (one read, one write port) have registered
+read data that holds until the next read, no write mask and no reset of the storage. In
+``ard_ram_1r1w`` a read and a write of one address in one cycle return the old data.
 
-Mapping in synthesis: arrays of at most 4,096 bits are flops. Larger arrays map to ASAP7
-macros, which have no write mask (users bank by beat or merge in logic):
+Arrays of at most 4,096 bits (``WIDTH x DEPTH``) are flops inside the wrapper. Larger arrays
+are built from ASAP7 macros, in simulation and synthesis alike:
 
-* 1RW: ``fakeram7_*``, for example ``fakeram7_64x256`` (64 words of 256 bits),
-  ``fakeram7_256x256``, ``fakeram7_128x64``, ``fakeram7_2048x39``; a wider array is tiled side
-  by side, a deeper one stacked with a registered bank select on the read data.
-* 1R1W: ``fakeregfile_*``, for example ``fakeregfile_64x64`` and ``fakeregfile_128x64``; the
-  write buffer (64 lines of 512 data bits plus mask, parity and check bits) is 9 or more
-  ``fakeregfile_64x64`` side by side.
+* 1R1W: ``fakeregfile_64x64`` for ``DEPTH <= 64``, else ``fakeregfile_128x64`` in rows of 128
+  words; ``ceil(WIDTH / 64)`` macros side by side (the last zero-padded, ``wmask_in`` all ones),
+  ``rclk`` and ``wclk`` on the controller clock. The reorder buffer of a server-rdimm port (64 x
+  512 bits) is 8 ``fakeregfile_64x64``, the write buffer (64 x 720 bits) 12.
+* 1RW: by depth ``fakeram7_64x256`` (``DEPTH <= 64``), ``fakeram7_128x64`` (<= 128),
+  ``fakeram7_256x256`` (<= 256), ``fakeram7_2048x39`` (deeper, in rows of 2,048 words), as many
+  side by side as the width needs. These macros have no write mask: a write stores the whole
+  word.
+* Stacked rows: the write enable goes to the row named by the upper address bits; a read enables
+  only its row, and a register of that row (loaded with each read) selects the read data, so the
+  data of the last read holds like the macros' own.
 
-The macro instances and their simulation models are not yet written: the wrappers are the
-behavioral models in every flow so far.
+The simulation models of the six macros are in ``rtl/common/macros`` under the macros' own
+module and pin names (the one exception to the ``ard_`` prefix: the names are the library's):
+a registered read at the clock edge with the read enable, a write under ``wmask_in``
+(fakeregfile) or of the whole word (fakeram7). The synthesis flow reads them with the RTL but
+blackboxes every cell of its additional libraries (``ADDITIONAL_LIBS`` in ``syn/config.mk``),
+so the Liberty and LEF views of the macros replace the models there.
 
 Clock gate
 ==========

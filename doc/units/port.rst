@@ -242,6 +242,21 @@ register-to-register path +1,259 ps, 24 levels, AR FIFO read pointer through the
 the same-ID compare to the predecessor index of the table. Both runs are synthesis-only (no
 placement or routing).
 
+Storage
+=======
+
+At server-rdimm the reorder buffer (64 x 512 bits) is in ``ard_ram_1r1w`` and maps to 8
+``fakeregfile_64x64`` macros. Everything else is in flops: the five channel FIFOs (the
+architecture keeps asynchronous FIFO storage in flops, written in the source domain and read
+through a multiplexer), the read and write transaction tables (64 and 32 entries: ID, address,
+length, size, burst, QoS, same-ID links, slot counts) and the reorder slots' flags and links.
+The mock synthesis above counted 20,707 registers per port. The table fields that are read one
+entry at a time (the sequencer's view of a transaction: ID, length, size, the address of its
+first beat) could move into an ``ard_ram_1r1w`` written at the AR decode and read by the
+sequencer a cycle before it takes the transaction; the fields that the free lists, the same-ID
+compare and the start rules read for every entry at once (valid, ID for the predecessor search,
+counts, links) must stay flops. That move is not done: the tables are still flops.
+
 Not yet built or weak
 =====================
 

@@ -80,6 +80,9 @@ clears every bank of the ranks in the mask. An insert takes its hit bit from the
 a broadcast of its bank in the same cycle. All of it in one cycle: per entry a bank compare and
 an 18-bit row compare against the broadcast.
 
+The read queue also gives the port insert's hit bit in its own cycle (``o_ins_hit``, from the
+same lookup), for the scheduler's idle fast path, which may issue the read from the insert.
+
 Wait counters and starvation
 ============================
 

@@ -12,13 +12,18 @@ Files
 ====================  ==========================================================================
 module                function
 ====================  ==========================================================================
-``ard_sched``         per-bank stage 1, batching, credits, row/column selection, output register
+``ard_sched``         per-bank stage 1, batching, credits, idle fast path, row/column selection,
+                      output register
 ``ard_sched_pkg``     floors of the commands in flight (``inflight``), gear-down, helpers
 ``ard_sched_bank``    bank state from the scheduler's own commands, hit history, power-down,
                       four-activate window
-``ard_sched_elig``    stage 1 per entry of one queue (registered eligibility)
-``ard_sched_pick``    stage 2 per queue: distance-1 floors, starvation protection, two picks
-``ard_sched_prio``    priority picker: starved oldest, urgent oldest, oldest (3 ``ard_age_pick``)
+``ard_sched_bsum``    per-bank summaries of one queue: pending hit, two hits, starved hit, starved
+                      miss (balanced trees over the entries)
+``ard_sched_elig``    stage 1 per bank for one queue (registered eligibility bits per entry class)
+``ard_sched_pick``    stage 2 per queue: distance-1 floors and starvation protection per bank,
+                      one bank lookup per entry, two picks, winner attributes from its bank
+``ard_sched_prio``    priority picker: the request vector narrowed to the highest class present
+                      (starved, urgent, any), then one ``ard_age_pick``
 ``ard_sched_mnt``     maintenance selection, drain (PREA), blocks, row-slot candidate
 ====================  ==========================================================================
 
@@ -33,13 +38,27 @@ therefore not in the answer: *X* (in the output register in *c*) and the pick of
 
 * Stage 1 (cycle *c*, registered at its end): per bank, the four answers (ACT, PRE, RD, WR)
   and per rank the eight rank answers are combined with the constraints of *X* at distance 2
-  cycles (``inflight``), then rounded for gear-down. Each entry reads its bank's values through
-  a multiplexer by bank index and forms its column and row eligibility with phase floors
-  (``ard_sched_elig``).
-* Stage 2 (cycle *c+1*): *X* is now the previous pick, at distance 1; each entry applies it
+  cycles (``inflight``), then rounded for gear-down. With the bank state, the rank blocks and
+  the per-bank summaries of both queues (``ard_sched_bsum``: pending hits, two or more hits,
+  starved hits, starved misses), each bank forms, per queue, a few registered eligibility bits,
+  one per class of entry (``ard_sched_elig``): column command for an entry that is not starved
+  or one that is; row command (ACT of a closed bank, PRE of an open one) for an entry that is
+  neither starved nor in retry, or one that is; with the phase floors, the auto-precharge
+  decision and the kind of row command. No entry reads a multi-bit bank value.
+* Stage 2 (cycle *c+1*): *X* is now the previous pick, at distance 1; each bank applies it
   again (``inflight`` with the distance-1 table, the four-activate window for ACTs), the
-  enables and the starvation protection, then the pickers grant; the result is registered in
-  the output register (cycle *c+2*).
+  enables and the starvation protection. Each entry then takes the bits of its class through
+  one 4-bit multiplexer by its bank index, with its own state from the current queue view
+  (pending, not in retry, row hit, not the entry of *X*), and the pickers grant over the entries
+  with the queue's age matrix, so the order is exact entry age, not an approximation per bank.
+  The winner's address comes through an AND-OR multiplexer on the one-hot grant, its phase,
+  auto-precharge and row-command kind from its bank. The result is registered in the output
+  register (cycle *c+2*).
+
+The per-bank summaries come from the queue view of cycle *c* and are used in *c+1*: an entry
+issued by *X* still counts as a pending hit there, which can only keep a row open one command
+longer (no auto-precharge, no PRE for a miss); every decision that legality depends on (bank
+open, row hit, pending, the entry of *X*) is taken from the current view or the bank state.
 
 A constraint of T nCK from a command on phase pa, d cycles before the target, allows phase
 pb >= T - 4d + pa. The values T - 4d of the short constraints (tCCD_S/L, rank switch, read to
@@ -124,16 +143,37 @@ Read credits
 ``RD_RET_CREDITS`` credits; one is spent per RD or RDA entering the output register, one comes
 back per ``i_rd_credit_return``; no read is picked without a credit (asserted).
 
+Idle fast path
+==============
+
+A port read that enters the read queue in cycle *c* (``i_rq_ins_valid``, its index, address,
+and its row-hit bit as the queue's row table gives it in that cycle, ``i_rq_ins_hit``) is
+picked straight from the insert when the scheduler is in read mode, the read pick has no
+candidate and the bank's stage-2 column eligibility for an entry that is not starved is set
+(the same timing answers, masks, credits and halt as a queued entry of that bank). The RD is in
+the output register in *c+1*, when the queue first shows the entry pending; the queue update of
+that cycle marks it issued and stage 2 masks it as the entry of *X*. Without the fast path the
+entry would be picked in *c+1* and be in the output register in *c+2*.
+
+Write mode returns to read mode as soon as no write is waiting, so that an idle read does not
+wait for a mode switch.
+
 Latency
 =======
 
-Queue view and timing answers of cycle *c* to the output register in *c+2*; an idle read row
-hit is picked two cycles after its entry becomes visible.
+Queue view and timing answers of cycle *c* to the output register in *c+2*; a queued entry
+visible in cycle *c* is picked in *c* (stage 2 reads the current queue view) and is in the
+output register in *c+1*; an idle read row hit through the fast path is in the output
+register in the cycle after its insert.
 
 Assertions
 ==========
 
-Row and column command on different phases, even phases in gear-down, credits bounded and
+A pick with requests grants exactly one requesting entry and a pick without requests none
+(clocked, in ``ard_sched_pick``: the age matrices hold a total order, which the combinational
+age picker itself does not check). Row and column command on different phases, even phases in
+gear-down, fast-path reads only to entries that the queue shows pending with a row hit in the
+next cycle, credits bounded and
 spent only when available, one queue update per column command, one close broadcast per cycle,
 column commands only to pending row hits, maintenance acks one-hot and requested, bank state
 (ACT to a closed bank, PRE and column commands to an open bank, row and column command never to
@@ -162,12 +202,10 @@ top-level targets are measured by the verification team with the device model, n
 Not yet built, simplified, risks
 ================================
 
-* Stage 2 is the deepest path: the distance-1 floors per entry, the starvation-protection masks,
-  a 64-entry age picker and the AND-OR selection of the winner's address and phase, then the
-  row/column conflict logic, in one cycle. It has not been synthesized; it may need the winner
-  selection split from the output register.
-* Stage 1 reads a 64-to-1 multiplexer per entry for about a dozen bank values; the per-bank
-  pending-hit reductions over 128 entries sit in front of it.
+* Stage 2 is the deepest path: the distance-1 floors per bank, one bank lookup per entry, the
+  class narrowing and a 64-entry age picker, the AND-OR selection of the winner's address, the
+  bank multiplexer of its phase, then the row/column conflict logic and the fast-path select,
+  in one cycle (see doc/units/synthesis.rst for the measured slack).
 * QoS urgency is one level (AxQOS 8 and above); there is no ordering by QoS value.
 * The row pick of the other batch direction can open rows ahead of a switch but never closes a
   row that holds hits of the batch direction.

@@ -228,32 +228,34 @@ synchronizer: 179.6 ps against 2000) and ard_regs (bundle toggles: 132.8 ps agai
 RAM macros
 ==========
 
-The flow stops on an inferred memory above 4,096 bits. ``ard_ram_1r1w`` is still a behavioral
-array, so ard_port (reorder buffer, 64 x 512 bits at server-rdimm) and ard_wrpath (write
-buffer, 64 x 720 bits) synthesize only with the RAM mocked. At automotive-x8 both arrays are at
-most 4,096 bits (16 x 256 and 8 x 360) and stay flops. For synthesis, ``ard_ram_1r1w`` needs,
-when ``WIDTH * DEPTH > 4096``, a tiling of fakeregfile_64x64 (``DEPTH <= 64``) or
-fakeregfile_128x64 (``DEPTH <= 128``) macros, ``ceil(WIDTH / 64)`` side by side (8 for the
-reorder buffer, 12 for the write buffer), with ``wclk`` and ``rclk`` on ``i_clk``,
-``wmask_in`` all ones, ``wen_in``, ``waddr_in``, ``wdata_in``, ``ren_in``, ``raddr_in`` and
-``rdata_out`` sliced, plus a simulation model of each macro. The macros' Liberty timing:
-clock to ``rdata_out`` 218 ps, input setup 50 ps.
+``ard_ram_1r1w`` and ``ard_ram_1rw`` build arrays over 4,096 bits from the platform's macros
+(doc/units/common.rst): the reorder buffer of a server-rdimm port (64 x 512 bits) is 8
+``fakeregfile_64x64``, the write buffer (64 x 720 bits) 12. The macros' simulation models in
+``rtl/common/macros`` are read with the RTL; the flow blackboxes every cell of
+``ADDITIONAL_LIBS`` (``syn/config.mk``: the six macros' LEF and NLDM Liberty files from the
+platform), so the Liberty views replace them and no memory is inferred. No unit needs
+``SYNTH_MOCK_LARGE_MEMORIES`` any more; ``make synth`` runs without it. The macros' Liberty
+timing: clock to ``rdata_out`` 218 ps, input setup 50 ps. At automotive-x8 both arrays are at
+most 4,096 bits (16 x 256 and 8 x 360) and stay flops.
 
 Not yet done
 ============
 
-* The Makefile has no ``synth`` or ``pnr`` target yet. The intended ``make synth`` runs
-  ``ARD_SNAPSHOT=. syn/run_unit.sh <unit> server_rdimm`` for every unit (the units measured
-  above sum to more than 700,000 cells with four ports, too many for one run) and fails if
-  any run fails or has a negative setup slack; ``make pnr`` runs the flow's default target
-  with ``syn/config.mk`` (automotive-x8).
+* ``make synth`` runs ``ARD_SNAPSHOT=. syn/run_unit.sh <unit> server_rdimm`` for every unit in
+  ``SYNTH_UNITS`` (the units sum to more than 700,000 cells with four ports, too many for one
+  run) and fails if any run fails or has a negative setup slack. It was not run whole: see the
+  scheduler below.
+* ard_sched at server-rdimm, restructured (per-bank stage 1, one bank lookup per entry in stage
+  2, one age picker per pick): Yosys' generic cell count before mapping fell from 411,068 to
+  211,066 (``synth -run begin:fine; techmap; stat`` on the unit, a scratch script). The flow's
+  synthesis of the restructured unit (snapshot of the working tree, flat) was stopped by its
+  50-minute time limit in ABC on a machine with a load of about 20 on 8 cores (the process got
+  about 15 % of a core); a run with ``SYNTH_HIERARCHICAL=1`` was started after it. Neither has a
+  timing figure yet.
 * Nothing was placed or routed: the figures above have no wire delay and ideal clocks. The
   automotive-x8 top level is past 40,000 cells, so ``make pnr`` goes unit by unit
   (``ARD_UNIT``, one configuration and one SDC for all).
-* ard_sched at server-rdimm was not measured: the synthesis did not finish, once flat (tree
-  ``a2613db``, stopped after 20 minutes) and once with ``SYNTH_HIERARCHICAL=1`` (tree
-  ``431bebe``, stopped after 50 minutes); both times ABC was still mapping the module's own
-  logic.
-* ard_rdret was not synthesized: it is a port list without logic in the measured commits.
+* ard_port and ard_wrpath at server-rdimm with the macros (without the mock) were not yet
+  re-synthesized.
 * automotive-x8 units other than ard_sched were not synthesized one by one (only inside the
   top level).

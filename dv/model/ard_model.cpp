@@ -164,6 +164,7 @@ AddrMap::AddrMap() : win_base(0), win_limit(0xFFFFF), offs_w(6) {
   for (int i = 0; i < 31; ++i) sel[i] = 63;
   bg_xor[0] = bg_xor[1] = 0;
   rank_xor[0] = rank_xor[1] = 0;
+  ba_xor[0] = ba_xor[1] = 0;
 }
 
 static int parity32(uint32_t v) {
@@ -185,6 +186,7 @@ bool AddrMap::map(uint64_t axi_addr, uint32_t* line_addr) const {
   for (int b = 0; b < 2; ++b) {
     if (parity32(row & bg_xor[b])) la ^= 1u << (27 + b);
     if (parity32(row & rank_xor[b])) la ^= 1u << (29 + b);
+    if (parity32(row & ba_xor[b])) la ^= 1u << (25 + b);
   }
   *line_addr = la;
   return mb >= win_base && mb <= win_limit;
@@ -409,8 +411,10 @@ void ard_model_set_sel(int bit, int sel) { g_model.amap.sel[bit] = sel; }
 void ard_model_set_xor(int which, int mask) {
   if (which < 2) {
     g_model.amap.bg_xor[which] = static_cast<uint32_t>(mask);
-  } else {
+  } else if (which < 4) {
     g_model.amap.rank_xor[which - 2] = static_cast<uint32_t>(mask);
+  } else {
+    g_model.amap.ba_xor[which - 4] = static_cast<uint32_t>(mask);
   }
 }
 

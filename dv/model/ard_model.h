@@ -69,6 +69,7 @@ struct AddrMap {
   int sel[31];
   uint32_t bg_xor[2];
   uint32_t rank_xor[2];
+  uint32_t ba_xor[2];
   uint32_t win_base;
   uint32_t win_limit;
   int offs_w;

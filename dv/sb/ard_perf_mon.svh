@@ -4,8 +4,10 @@
 // - data-bus utilization over a window: (read-valid phases + 4 per WR) / (4 x cycles), write
 //   CRC beats not counted;
 // - per-request wait: AR handshake to the first R beat, AW handshake to B (controller cycles);
-// - line wait for the starvation bound: AR (or last W beat) to the DFI column command of the
-//   line, less the cycles its rank spends inside a refresh (REF to REF + tRFC);
+// - line wait for the starvation bound: insertion of the line into the read or write queue
+//   (probed on the DUT's queue inserts) to the DFI column command of the line, less the cycles
+//   its rank spends inside a refresh (REF to REF + tRFC); the same from the AXI handshake (AR,
+//   or the last W beat) is kept beside it for information;
 // - idle read latency: AR to first R, less RD command to first read-valid phase.
 // Turnarounds between column commands and estimated queue levels are passed to the coverage.
 class ard_perf_mon extends ard_axi_listener;
@@ -21,6 +23,7 @@ class ard_perf_mon extends ard_axi_listener;
   } line_req_t;
 
   ard_dfi_vif_t vif;
+  ard_ctrl_vif_t ctrl;  // queue-insert probes; null: no queue waits are measured
   ard_cov       cov;
   real          clk_ps;
   int unsigned  trfc_cycles;
@@ -61,12 +64,17 @@ class ard_perf_mon extends ard_axi_listener;
   line_req_t    line_reqs[$];
   int unsigned  n_txn_tag;
   int unsigned  rd_tags[int unsigned][$];
-  longint       max_line_wait;
+  longint       max_line_wait;       // from the AXI handshake
   longint       n_line_wait;
+  line_req_t    queue_reqs[$];       // queue inserts not yet served
+  longint       max_queue_wait;      // from the queue insertion
+  longint       n_queue_wait;
   bit           track_lines;
   // Idle latency of the last read (controller cycles).
   longint       last_ar_t[int unsigned];
   real          last_idle_lat;
+  real          last_ar_to_rd;     // AR handshake to the DFI RD command
+  real          last_valid_to_r;   // first read-valid phase to the first R beat
   longint       queue_rd;
   longint       queue_wr;
 
@@ -90,9 +98,14 @@ class ard_perf_mon extends ard_axi_listener;
     n_req_wait = 0;
     max_line_wait = 0;
     n_line_wait = 0;
+    max_queue_wait = 0;
+    n_queue_wait = 0;
+    ctrl = null;
     track_lines = 1'b0;
     n_txn_tag = 0;
     last_idle_lat = -1.0;
+    last_ar_to_rd = -1.0;
+    last_valid_to_r = -1.0;
     last_col = null;
     last_rd = null;
     rd_valid_pending = 1'b0;
@@ -110,8 +123,31 @@ class ard_perf_mon extends ard_axi_listener;
     end
   endtask
 
+  // Queue inserts of this cycle (sampled at the clock edge, like the DFI).
+  function void sample_inserts();
+    line_req_t q;
+    q.cycle = cycle;
+    q.tag = 0;
+    if (ctrl.rq_ins_valid === 1'b1) begin
+      q.line = ctrl.rq_ins_addr;
+      q.is_wr = 1'b0;
+      queue_reqs.push_back(q);
+    end
+    if (ctrl.rmw_ins_valid === 1'b1) begin
+      q.line = ctrl.rmw_ins_addr;
+      q.is_wr = 1'b0;
+      queue_reqs.push_back(q);
+    end
+    if (ctrl.wq_ins_valid === 1'b1) begin
+      q.line = ctrl.wq_ins_addr;
+      q.is_wr = 1'b1;
+      queue_reqs.push_back(q);
+    end
+  endfunction
+
   function void sample ();
     ard_dfi_cmd_rec c;
+    if (track_lines && ctrl != null) sample_inserts();
     // Decoding starts at the first cycle with every CS_n high (the bus is undefined before).
     if (!bus_idle_seen) begin
       bus_idle_seen = (vif.dfi_cs_n === '1);
@@ -204,7 +240,10 @@ class ard_perf_mon extends ard_axi_listener;
         end
         cov.sample_queue(int'(queue_rd), int'(queue_wr));
       end
-      if (track_lines) match_line(c);
+      if (track_lines) begin
+        match_line(c);
+        match_queue(c);
+      end
       if (c.kind == ard_dfi_cmd_rec::DC_RDA || c.kind == ard_dfi_cmd_rec::DC_WRA) begin
         row_open[c.rank][bank] = 1'b0;
       end
@@ -243,6 +282,36 @@ class ard_perf_mon extends ard_axi_listener;
       line_reqs.delete(k);
       k--;
       if (!c.is_wr()) return;
+    end
+  endfunction
+
+  // Cycles of rank `rank` inside a refresh between cycles t0 and t1.
+  function longint refresh_cycles(int rank, longint t0, longint t1);
+    longint excl;
+    longint lo;
+    longint hi;
+    excl = 0;
+    foreach (ref_cycles[rank][j]) begin
+      lo = ref_cycles[rank][j];
+      hi = lo + longint'(trfc_cycles);
+      if (lo < t0) lo = t0;
+      if (hi > t1) hi = t1;
+      if (hi > lo) excl += hi - lo;
+    end
+    return excl;
+  endfunction
+
+  // The oldest queue insert of the same line and direction is served by the column command
+  // (a queue entry serves one read, or every write merged into it).
+  function void match_queue(ard_dfi_cmd_rec c);
+    longint w;
+    for (int k = 0; k < queue_reqs.size(); k++) begin
+      if (queue_reqs[k].line != c.line || queue_reqs[k].is_wr != c.is_wr()) continue;
+      w = c.cycle - queue_reqs[k].cycle - refresh_cycles(c.rank, queue_reqs[k].cycle, c.cycle);
+      if (w > max_queue_wait) max_queue_wait = w;
+      n_queue_wait++;
+      queue_reqs.delete(k);
+      return;
     end
   endfunction
 
@@ -344,6 +413,8 @@ class ard_perf_mon extends ard_axi_listener;
         note_wait(real'($time - t0) / clk_ps);
         if (last_rd != null && !rd_valid_pending) begin
           last_idle_lat = (real'($time - t0) - real'(last_rd_valid_t - last_rd.t)) / clk_ps;
+          last_ar_to_rd = real'(last_rd.t - t0) / clk_ps;
+          last_valid_to_r = real'($time - last_rd_valid_t) / clk_ps;
         end
       end
     end
@@ -355,6 +426,7 @@ class ard_perf_mon extends ard_axi_listener;
     rd_tags.delete();
     r_first[port] = 1'b1;
     line_reqs.delete();
+    queue_reqs.delete();
     queue_rd = 0;
     queue_wr = 0;
   endfunction
@@ -369,13 +441,14 @@ class ard_perf_mon extends ard_axi_listener;
     n_req_wait++;
   endfunction
 
-  // "PERF <name> <value> <unit> target <op> <value> <MET|MISSED>"
-  static function void print_perf(string name, real value, string unit, string op, real target,
-                                  bit force_missed = 1'b0);
+  // "PERF <name> <value> <unit> target <op> <value> <MET|MISSED>"; returns 1 when met.
+  static function bit print_perf(string name, real value, string unit, string op, real target,
+                                 bit force_missed = 1'b0);
     bit met;
     met = ((op == ">=") ? (value >= target) : (value <= target)) && !force_missed;
     $display("PERF %s %0.2f %s target %s %0.2f %s", name, value, unit, op, target,
              met ? "MET" : "MISSED");
+    return met;
   endfunction
 
   function void report();

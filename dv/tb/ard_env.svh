@@ -70,6 +70,7 @@ class ard_env;
   function void build();
     ddr  = new(dfi_vif, dcfg);
     perf = new(dfi_vif, cov, real'(ctrl.clk_ps), dcfg.rfc);
+    perf.ctrl = ctrl;
     perf.wr_crc_en = dcfg.wr_crc_en;
     for (int p = 0; p < NP; p++) mon[p].add_listener(perf);
   endfunction
@@ -116,7 +117,8 @@ class ard_env;
   endtask
 
   // Default address map as described in doc/registers.rst: BG bits right above the line
-  // offset, then the column, BA, row and rank bits; the window covers the populated capacity.
+  // offset, then the column, BA, row and rank bits, BG and BA hashed with the parity of the odd
+  // and even row bits; the window covers the populated capacity.
   function void model_default_map();
     int unsigned pos;
     int unsigned row_bits;
@@ -130,7 +132,12 @@ class ard_env;
     for (int i = 0; i < 2; i++) ard_model_pkg::ard_model_set_sel(25 + i, int'(pos++));
     for (int i = 0; i < row_bits; i++) ard_model_pkg::ard_model_set_sel(7 + i, int'(pos++));
     for (int i = 0; i < rank_bits; i++) ard_model_pkg::ard_model_set_sel(29 + i, int'(pos++));
-    for (int i = 0; i < 4; i++) ard_model_pkg::ard_model_set_xor(i, 0);
+    ard_model_pkg::ard_model_set_xor(0, 'h2AAAA);  // bg[0]: odd row bits
+    ard_model_pkg::ard_model_set_xor(1, 'h15555);  // bg[1]: even row bits
+    ard_model_pkg::ard_model_set_xor(2, 0);  // rank: not hashed
+    ard_model_pkg::ard_model_set_xor(3, 0);
+    ard_model_pkg::ard_model_set_xor(4, 'h15555);  // ba[0]: even row bits
+    ard_model_pkg::ard_model_set_xor(5, 'h2AAAA);  // ba[1]: odd row bits
     ard_model_pkg::ard_model_set_window(0, int'((64'd1 << (pos - 20)) - 1));
   endfunction
 

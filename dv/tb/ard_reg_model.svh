@@ -120,13 +120,15 @@ class ard_reg_model;
       add_reg($sformatf("AMAP_SEL%0d", k), 12'h100 + 12'(4 * k), v,
               (k == 6) ? 32'h3f : 32'h3fff_ffff, 32'hffff_ffff, ACC_RW);
     end
-    add_reg("AMAP_BG_XOR0", 12'h120, 32'h0, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
-    add_reg("AMAP_BG_XOR1", 12'h124, 32'h0, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("AMAP_BG_XOR0", 12'h120, 32'h2_aaaa, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("AMAP_BG_XOR1", 12'h124, 32'h1_5555, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("AMAP_RANK_XOR0", 12'h128, 32'h0, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("AMAP_RANK_XOR1", 12'h12c, 32'h0, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("AMAP_WIN_BASE", 12'h130, 32'h0, 32'hf_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("AMAP_WIN_LIMIT", 12'h134, (32'd1 << (pos - 20)) - 1, 32'hf_ffff, 32'hffff_ffff,
             ACC_RW);
+    add_reg("AMAP_BA_XOR0", 12'h138, 32'h1_5555, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("AMAP_BA_XOR1", 12'h13c, 32'h2_aaaa, 32'h3_ffff, 32'hffff_ffff, ACC_RW);
     // DRAM timing, one value in nCK per register.
     for (int i = 0; i < 32; i++) begin
       add_reg($sformatf("TIM_%s", tim_name[i]), 12'h200 + 12'(4 * i), 32'(tim_reset[i]), 32'hffff,
@@ -153,11 +155,11 @@ class ard_reg_model;
     // Scheduler.
     v = {
       1'b0,
-      7'd8,
+      7'(ard_tb_cfg_pkg::TB_CFG.WRQ_DEPTH / 2),
       1'b0,
-      7'd16,
+      7'(ard_tb_cfg_pkg::TB_CFG.RDQ_DEPTH),
       1'b0,
-      7'(ard_tb_cfg_pkg::TB_CFG.WRQ_DEPTH / 4),
+      7'(ard_tb_cfg_pkg::TB_CFG.WRQ_DEPTH / 8),
       1'b0,
       7'(ard_tb_cfg_pkg::TB_CFG.WRQ_DEPTH * 3 / 4)
     };

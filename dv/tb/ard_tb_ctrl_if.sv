@@ -1,6 +1,7 @@
 // ard_tb_ctrl_if: testbench control of the clocks and resets of tb_top: the reset of every
 // domain (driven by the environment), the clock periods in picoseconds (set by tb_top from the
-// plusargs) and the controller-cycle watchdog limit (set by the test).
+// plusargs), the controller-cycle watchdog limit (set by the test) and probes of the DUT's
+// queue inserts.
 interface ard_tb_ctrl_if #(
   parameter int unsigned NUM_PORTS = ard_tb_cfg_pkg::TB_NUM_PORTS
 ) (
@@ -17,4 +18,11 @@ interface ard_tb_ctrl_if #(
   int unsigned          aclk_ps[NUM_PORTS];
   longint unsigned      watchdog_cycles;
   longint unsigned      cycle;
+  // Queue inserts of the DUT (probed by tb_top for the performance monitor)
+  logic                 rq_ins_valid;
+  logic [31:0]          rq_ins_addr;
+  logic                 rmw_ins_valid;
+  logic [31:0]          rmw_ins_addr;
+  logic                 wq_ins_valid;
+  logic [31:0]          wq_ins_addr;
 endinterface

@@ -1,8 +1,8 @@
 // ard_test_perf_base: common frame of the performance tests of the test plan: fixed DDR4-3200
 // timing set, refresh on, ECC and folding on; a utilization window that opens 2,000 controller
 // cycles after the first DFI data phase and closes when the last AXI request of the test is
-// accepted, at least min_window cycles long; results printed as PERF lines (a missed target
-// does not fail the test).
+// accepted, at least min_window cycles long; results printed as PERF lines, and a missed
+// target fails the test (check_perf).
 class ard_test_perf_base extends ard_test_base;
 
   longint unsigned min_window = 20000;
@@ -65,10 +65,18 @@ class ard_test_perf_base extends ard_test_base;
     return base + ((a - base + 40'd256) % span);
   endfunction
 
+  // Prints the figure as a PERF line and fails the test when it misses its target.
+  function void check_perf(string name, real value, string unit, string op, real target,
+                           bit force_missed = 1'b0);
+    if (!ard_perf_mon::print_perf(name, value, unit, op, target, force_missed)) begin
+      fail($sformatf("%s %0.2f %s misses the target %s %0.2f", name, value, unit, op, target));
+    end
+  endfunction
+
   function void print_util(string pname, real target);
     $display("PERF-INFO %s window %0d cycles, row-hit rate %0.3f", pname, env.perf.win_cycles,
              env.perf.row_hit_rate);
-    ard_perf_mon::print_perf(pname, 100.0 * env.perf.util, "%", ">=", target);
+    check_perf(pname, 100.0 * env.perf.util, "%", ">=", target);
   endfunction
 
 endclass

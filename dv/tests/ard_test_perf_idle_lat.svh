@@ -32,10 +32,12 @@ class ard_test_perf_idle_lat extends ard_test_perf_base;
       wait_cycles(200);
       one_read(a, lat);
       $display("PERF-INFO idle row-hit read %0d: %0.2f cycles beyond the PHY read latency", i, lat);
+      $display("PERF-INFO   AR handshake to DFI RD %0.2f cycles, first read-valid to first R %0.2f",
+               env.perf.last_ar_to_rd, env.perf.last_valid_to_r);
       if (lat < 0) fail("the latency of the read was not measured");
       if (lat < lat_min) lat_min = lat;
     end
-    ard_perf_mon::print_perf("idle_rowhit_read_latency", $ceil(lat_min), "cycles", "<=", 12.0);
+    check_perf("idle_rowhit_read_latency", $ceil(lat_min), "cycles", "<=", 12.0);
     // Corrected line: one pin fault on the read.
     env.sb.fault_window++;
     env.ddr.inject_data_fault(1'b0, 3, 8'h5a, 1'b1, 1'b0);
@@ -46,9 +48,9 @@ class ard_test_perf_idle_lat extends ard_test_perf_base;
     if (env.sb.n_r_by_resp[2] != 0) begin
       // Answered with an error instead of corrected data: the target is missed.
       $display("PERF-INFO corrected-line read answered SLVERR (the line was not corrected)");
-      ard_perf_mon::print_perf("corrected_read_latency", $ceil(lat), "cycles", "<=", 20.0, 1'b1);
+      check_perf("corrected_read_latency", $ceil(lat), "cycles", "<=", 20.0, 1'b1);
     end else begin
-      ard_perf_mon::print_perf("corrected_read_latency", $ceil(lat), "cycles", "<=", 20.0);
+      check_perf("corrected_read_latency", $ceil(lat), "cycles", "<=", 20.0);
     end
   endtask
 

@@ -26,9 +26,10 @@ package ard_csr_pkg;
   typedef struct packed {
     // Line-address bit i (0..30) takes AXI address bit sel[i]; bit 31 is always 0.
     logic [30:0][5:0]            sel;
-    // BG and rank hashing: line bg[b] ^= ^(row & bg_xor_mask[b]); rank likewise.
+    // BG, BA and rank hashing: line bg[b] ^= ^(row & bg_xor_mask[b]); BA and rank likewise.
     logic [BG_W-1:0][ROW_W-1:0]   bg_xor_mask;
     logic [RANK_W-1:0][ROW_W-1:0] rank_xor_mask;
+    logic [BA_W-1:0][ROW_W-1:0]   ba_xor_mask;
     // Mapped window, in 1 MiB units of the AXI address: base <= addr[39:20] <= limit.
     logic [19:0]                 win_base;
     logic [19:0]                 win_limit;
@@ -218,6 +219,14 @@ package ard_csr_pkg;
       c.amap.sel[29+i] = 6'(bit_pos);
       bit_pos++;
     end
+    // Bank and bank-group hashing with the row: the parity of the even row bits flips BA[0] and
+    // BG[1], that of the odd row bits BA[1] and BG[0]. Streams whose addresses differ only in
+    // row bits (regions a power of two apart) then use different banks at the same offset, and
+    // the rows of one bank rotate over the banks. Each map stays a bijection for a given row.
+    c.amap.ba_xor_mask[0] = 18'h15555;
+    c.amap.ba_xor_mask[1] = 18'h2AAAA;
+    c.amap.bg_xor_mask[0] = 18'h2AAAA;
+    c.amap.bg_xor_mask[1] = 18'h15555;
     c.amap.win_base  = 20'd0;
     c.amap.win_limit = 20'((64'd1 << (bit_pos - 20)) - 1);
     // DRAM timing (nCK at 0.625 ns).
@@ -269,10 +278,13 @@ package ard_csr_pkg;
     c.dfi.init_skip    = 1'b0;
     c.dfi.rank_en      = MAX_RANKS'((1 << cfg.NUM_RANKS) - 1);
     // Scheduler.
+    // Batches long enough to amortize the read/write turnarounds: a write batch starts at 3/4 of
+    // the write queue after at least one read queue's worth of reads (64 at server-rdimm) and
+    // runs for at least half a write queue (32) down to 1/8 of it.
     c.sched.wr_hi_wm      = 7'((cfg.WRQ_DEPTH * 3) / 4);
-    c.sched.wr_lo_wm      = 7'(cfg.WRQ_DEPTH / 4);
-    c.sched.rd_min_batch  = 7'd16;
-    c.sched.wr_min_batch  = 7'd8;
+    c.sched.wr_lo_wm      = 7'(cfg.WRQ_DEPTH / 8);
+    c.sched.rd_min_batch  = 7'(cfg.RDQ_DEPTH);
+    c.sched.wr_min_batch  = 7'(cfg.WRQ_DEPTH / 2);
     c.sched.starve_cap    = 12'd128;
     c.sched.page_policy   = PAGE_ADAPTIVE;
     c.sched.page_hist_thr = 4'd2;

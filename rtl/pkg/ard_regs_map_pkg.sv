@@ -37,6 +37,8 @@ package ard_regs_map_pkg;
     REG_AMAP_RANK_XOR1 = 12'h12C,
     REG_AMAP_WIN_BASE = 12'h130,
     REG_AMAP_WIN_LIMIT = 12'h134,
+    REG_AMAP_BA_XOR0 = 12'h138,
+    REG_AMAP_BA_XOR1 = 12'h13C,
     REG_TIM_BASE = 12'h200,
     REG_TIM_PREAMBLE = 12'h280,  // [0] rd_pre2, [1] wr_pre2
     REG_DFI_TPHY_WRLAT = 12'h300,
@@ -192,7 +194,7 @@ package ard_regs_map_pkg;
   // Is addr one of the configuration registers (cfg_read / cfg_write)?
   function automatic bit is_cfg_reg(input reg_addr_t addr);
     bit hit;
-    hit = in_range(addr, REG_AMAP_SEL_BASE, REG_AMAP_WIN_LIMIT);
+    hit = in_range(addr, REG_AMAP_SEL_BASE, REG_AMAP_BA_XOR1);
     hit |= in_range(addr, REG_TIM_BASE, REG_TIM_LAST) || (addr == REG_TIM_PREAMBLE);
     hit |= in_range(addr, REG_DFI_TPHY_WRLAT, REG_DFI_CTRL);
     hit |= in_range(addr, REG_SCHED_WM, REG_SCHED_RETIRE) || (addr == REG_QOS_CTRL);
@@ -291,6 +293,8 @@ package ard_regs_map_pkg;
         REG_AMAP_RANK_XOR1: v[ROW_W-1:0] = c.amap.rank_xor_mask[1];
         REG_AMAP_WIN_BASE:  v[19:0] = c.amap.win_base;
         REG_AMAP_WIN_LIMIT: v[19:0] = c.amap.win_limit;
+        REG_AMAP_BA_XOR0:   v[ROW_W-1:0] = c.amap.ba_xor_mask[0];
+        REG_AMAP_BA_XOR1:   v[ROW_W-1:0] = c.amap.ba_xor_mask[1];
         REG_TIM_PREAMBLE:   v[1:0] = {c.tim.wr_pre2, c.tim.rd_pre2};
         REG_DFI_TPHY_WRLAT: v[TIM_W-1:0] = c.dfi.tphy_wrlat;
         REG_DFI_TRDDATA_EN: v[TIM_W-1:0] = c.dfi.trddata_en;
@@ -383,6 +387,8 @@ package ard_regs_map_pkg;
         REG_AMAP_RANK_XOR1: c.amap.rank_xor_mask[1] = v[ROW_W-1:0];
         REG_AMAP_WIN_BASE:  c.amap.win_base = v[19:0];
         REG_AMAP_WIN_LIMIT: c.amap.win_limit = v[19:0];
+        REG_AMAP_BA_XOR0:   c.amap.ba_xor_mask[0] = v[ROW_W-1:0];
+        REG_AMAP_BA_XOR1:   c.amap.ba_xor_mask[1] = v[ROW_W-1:0];
         REG_TIM_PREAMBLE:   {c.tim.wr_pre2, c.tim.rd_pre2} = v[1:0];
         REG_DFI_TPHY_WRLAT: c.dfi.tphy_wrlat = v[TIM_W-1:0];
         REG_DFI_TRDDATA_EN: c.dfi.trddata_en = v[TIM_W-1:0];

@@ -1,8 +1,8 @@
 // ard_port_amap: address map of one line (combinational).
 // Function: line-address bit i (0..30) = AXI address bit sel[i] of the line's base address
 // (offset bits below OFFS_W are zero; a selector of 40 or more gives 0); bit 31 = 0. Then
-// bg[b] ^= ^(row & bg_xor_mask[b]) and rank[b] ^= ^(row & rank_xor_mask[b]), with row the
-// selected row field. Even parity per byte of the mapped line address.
+// bg[b] ^= ^(row & bg_xor_mask[b]), ba[b] ^= ^(row & ba_xor_mask[b]) and
+// rank[b] ^= ^(row & rank_xor_mask[b]), with row the selected row field. Even parity per byte of the mapped line address.
 // Latency: combinational (a 40:1 multiplexer per bit, an 18-bit AND-XOR tree, a byte parity);
 // the callers register the result in their request output register.
 module ard_port_amap
@@ -39,11 +39,14 @@ module ard_port_amap
     sel_line = line_addr_t'(sel_bits);
   end
 
-  // Bank-group and rank hashing with the selected row bits.
+  // Bank-group, bank and rank hashing with the selected row bits.
   always_comb begin
     hashed = sel_line;
     for (int b = 0; b < BG_W; b++) begin
       hashed.bg[b] = sel_line.bg[b] ^ (^(sel_line.row & i_amap.bg_xor_mask[b]));
+    end
+    for (int b = 0; b < BA_W; b++) begin
+      hashed.ba[b] = sel_line.ba[b] ^ (^(sel_line.row & i_amap.ba_xor_mask[b]));
     end
     for (int b = 0; b < RANK_W; b++) begin
       hashed.rank[b] = sel_line.rank[b] ^ (^(sel_line.row & i_amap.rank_xor_mask[b]));

@@ -4,7 +4,8 @@
 // hit bit of every entry: on an ACT every entry of that bank gets hit = (its row == opened
 // row), on a close every entry of the bank loses it, an insert takes its hit bit from the table
 // (or from a broadcast of its bank in the same cycle). Up to NINS inserts per cycle.
-// o_open_match flags the entries whose row this cycle's ACT opens (combinational).
+// o_open_match flags the entries whose row this cycle's ACT opens and o_ins_hit the hit bit
+// that each insert takes (both combinational).
 // Latency: a broadcast or an insert in cycle c is reflected in o_hit from cycle c+1.
 // Handshakes: none; broadcasts are single-cycle pulses.
 module ard_queue_rowtag
@@ -35,7 +36,8 @@ module ard_queue_rowtag
   input  logic       [MAX_RANKS-1:0]       i_row_close_all_rank,
   // Row-hit tag per entry; entries whose row the ACT of this cycle opens
   output logic       [N-1:0]               o_hit,
-  output logic       [N-1:0]               o_open_match
+  output logic       [N-1:0]               o_open_match,
+  output logic       [NINS-1:0]            o_ins_hit
 );
 
   localparam int unsigned NB = CFG.NUM_GBANKS;
@@ -106,6 +108,12 @@ module ard_queue_rowtag
     return hit;
   endfunction
 
+  always_comb begin
+    for (int k = 0; k < NINS; k++) begin
+      o_ins_hit[k] = lookup_hit(i_ins_addr[k]);
+    end
+  end
+
   // Entries whose bank and row the ACT broadcast of this cycle names
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -129,7 +137,7 @@ module ard_queue_rowtag
       end
       for (int k = 0; k < NINS; k++) begin
         if (i_ins_valid[k] && (i_ins_idx[k] == $clog2(N)'(i))) begin
-          hit_nxt[i] = lookup_hit(i_ins_addr[k]);
+          hit_nxt[i] = o_ins_hit[k];
         end
       end
     end

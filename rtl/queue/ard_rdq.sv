@@ -7,7 +7,8 @@
 // (rsv_rmw + rsv_scrub less the RMW and scrub reads already held).
 // States: pending -> issued (scheduler issue) -> free (retire) or retry (retry); retry ->
 // pending once an ACT reopens the entry's row after the retry (forced row reopen).
-// Latency: an insert is visible to the CAM and the scheduler in the next cycle.
+// Latency: an insert is visible to the CAM and the scheduler in the next cycle; o_ins_hit gives
+// the port insert's row-hit bit in its own cycle (the scheduler's idle fast path).
 // Handshakes: inserts use alloc_ok/alloc_idx (port) and mnt_*_ok (maintenance) of the same
 // cycle, both combinational from registered state; both inserts may happen in one cycle, into
 // different entries (port: lowest free entry, maintenance: highest free entry). Issue, retire
@@ -33,6 +34,7 @@ module ard_rdq
   input  logic [CFG.PORT_W-1:0]                           i_ins_port,
   input  logic [CFG.SLOT_W-1:0]                           i_ins_slot,
   input  logic [AXI_QOS_W-1:0]                            i_ins_qos,
+  output logic                                            o_ins_hit,          // row hit now
   // Insert of RMW and scrub reads (may use the reserved entries of their kind)
   output logic                                            o_mnt_rmw_ok,
   output logic                                            o_mnt_scrub_ok,
@@ -124,6 +126,10 @@ module ard_rdq
   logic                                   port_ins;
   logic                                   mnt_ins;
   logic [N-1:0]                           open_match;
+  // verilator lint_off UNUSEDSIGNAL
+  // (the scheduler's idle fast path takes port reads only)
+  logic [1:0]                             ins_hit;       // {maintenance, port} insert
+  // verilator lint_on UNUSEDSIGNAL
   logic [N-1:0]                           hit;
   logic                                   retire_is_rmw;
   logic                                   retire_is_scrub;
@@ -180,7 +186,8 @@ module ard_rdq
                      (free_cnt_r > rmw_left + CW'(scrub_left == '0));
   end
 
-  assign port_ins = i_ins_valid;
+  assign port_ins  = i_ins_valid;
+  assign o_ins_hit = ins_hit[0];
   assign mnt_ins  = i_mnt_ins_valid;
 
   // ---------------------------------------------------------------------------------------------
@@ -217,7 +224,8 @@ module ard_rdq
     .i_row_close_all_valid (i_row_close_all_valid),
     .i_row_close_all_rank  (i_row_close_all_rank),
     .o_hit                 (hit),
-    .o_open_match          (open_match)
+    .o_open_match          (open_match),
+    .o_ins_hit             (ins_hit)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -219,7 +219,8 @@ module ard_wrq
     .i_row_close_all_valid (i_row_close_all_valid),
     .i_row_close_all_rank  (i_row_close_all_rank),
     .o_hit                 (hit),
-    .o_open_match          ()
+    .o_open_match          (),
+    .o_ins_hit             ()
   );
   // verilator lint_on PINCONNECTEMPTY
 

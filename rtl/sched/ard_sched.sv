@@ -39,6 +39,11 @@ module ard_sched
   // (batching looks at pending reads, not at the read-queue level)
   input  logic [CFG.RQ_IDX_W:0]                               i_rq_count,
   // verilator lint_on UNUSEDSIGNAL
+  // Port read entering the read queue in this cycle (idle fast path)
+  input  logic                                                i_rq_ins_valid,
+  input  logic [CFG.RQ_IDX_W-1:0]                             i_rq_ins_idx,
+  input  line_addr_t                                          i_rq_ins_addr,
+  input  logic                                                i_rq_ins_hit,
   // Write queue view
   input  logic [CFG.WRQ_DEPTH-1:0]                            i_wq_pending,
   input  logic [CFG.WRQ_DEPTH-1:0]                            i_wq_row_hit,
@@ -92,6 +97,7 @@ module ard_sched
   localparam int unsigned BIDX_W = $clog2(NB);
   localparam int unsigned CRD_W = $clog2(RD_RET_CREDITS + 1);
   localparam int unsigned BCNT_W = 7;  // batch counter, as wide as the minimum batch sizes
+  localparam logic [BCNT_W-1:0] STARVE_BATCH = 7'd8;  // batch before a switch for a starved entry
   localparam logic MODE_RD = 1'b0;
   localparam logic MODE_WR = 1'b1;
 
@@ -132,6 +138,8 @@ module ard_sched
   logic [NB-1:0]               hit_two;
   logic [NB-1:0]               hit_rd;
   logic [NB-1:0]               hit_wr;
+  logic [NB-1:0]               two_rd;
+  logic [NB-1:0]               two_wr;
   logic [NB-1:0]               hit_st_rd;
   logic [NB-1:0]               hit_st_wr;
   logic [NB-1:0]               row_st_rd;
@@ -154,23 +162,29 @@ module ard_sched
   logic [NR-1:0]               col_block;
   logic [NR-1:0]               mnt_act_block;
   logic [NR-1:0]               mnt_col_block;
-  // Stage 1 registered per entry
-  logic [RD-1:0]               rq_col_ok;
-  logic [RD-1:0][PHASE_W-1:0]  rq_col_phase;
-  logic [RD-1:0]               rq_col_ap;
-  logic [RD-1:0]               rq_row_ok;
-  logic [RD-1:0]               rq_row_act;
-  logic [RD-1:0][PHASE_W-1:0]  rq_row_phase;
-  logic [RD-1:0]               rq_starved_r;
-  logic [RD-1:0]               rq_urgent_r;
-  logic [WD-1:0]               wq_col_ok;
-  logic [WD-1:0][PHASE_W-1:0]  wq_col_phase;
-  logic [WD-1:0]               wq_col_ap;
-  logic [WD-1:0]               wq_row_ok;
-  logic [WD-1:0]               wq_row_act;
-  logic [WD-1:0][PHASE_W-1:0]  wq_row_phase;
-  logic [WD-1:0]               wq_starved_r;
-  logic [WD-1:0]               wq_urgent_r;
+  // Stage 1 registered per bank
+  logic [NB-1:0]               rq_col_n;
+  logic [NB-1:0]               rq_col_s;
+  logic [NB-1:0][PHASE_W-1:0]  rq_col_phase;
+  logic [NB-1:0]               rq_col_ap;
+  logic [NB-1:0]               rq_row_n;
+  logic [NB-1:0]               rq_row_x;
+  logic [NB-1:0]               rq_row_act;
+  logic [NB-1:0][PHASE_W-1:0]  rq_row_phase;
+  logic [NB-1:0]               wq_col_n;
+  logic [NB-1:0]               wq_col_s;
+  logic [NB-1:0][PHASE_W-1:0]  wq_col_phase;
+  logic [NB-1:0]               wq_col_ap;
+  logic [NB-1:0]               wq_row_n;
+  logic [NB-1:0]               wq_row_x;
+  logic [NB-1:0]               wq_row_act;
+  logic [NB-1:0][PHASE_W-1:0]  wq_row_phase;
+  logic [RD-1:0]               rq_urgent;
+  logic [NB-1:0]               rq_bank_col_n;
+  logic [NB-1:0][PHASE_W-1:0]  rq_bank_col_phase;
+  logic                        fast_valid;
+  logic [BIDX_W-1:0]           fast_bank;
+  logic [WD-1:0]               wq_urgent;
   // Stage 2 picks
   logic                        rc_valid;
   logic [RIW-1:0]              rc_idx;
@@ -287,37 +301,39 @@ module ard_sched
     end
   end
 
-  // Pending row hits per bank, per queue: any, starved; two or more over both queues. A
-  // starved entry that needs a new row, of the batch direction.
-  always_comb begin
-    hit_rd      = '0;
-    hit_wr      = '0;
-    hit_two     = '0;
-    hit_st_rd   = '0;
-    hit_st_wr   = '0;
-    row_st_rd   = '0;
-    row_st_wr   = '0;
-    for (int i = 0; i < RD; i++) begin
-      if (i_rq_pending[i] && !i_rq_retry[i] && i_rq_row_hit[i]) begin
-        hit_two[bidx(i_rq_addr[i])] |= hit_rd[bidx(i_rq_addr[i])];
-        hit_rd[bidx(i_rq_addr[i])] = 1'b1;
-        hit_st_rd[bidx(i_rq_addr[i])] |= i_rq_starved[i];
-      end
-      if (i_rq_pending[i] && i_rq_starved[i] && (i_rq_retry[i] || !i_rq_row_hit[i])) begin
-        row_st_rd[bidx(i_rq_addr[i])] = 1'b1;
-      end
-    end
-    for (int i = 0; i < WD; i++) begin
-      if (i_wq_pending[i] && i_wq_row_hit[i]) begin
-        hit_two[bidx(i_wq_addr[i])] |= hit_rd[bidx(i_wq_addr[i])] | hit_wr[bidx(i_wq_addr[i])];
-        hit_wr[bidx(i_wq_addr[i])] = 1'b1;
-        hit_st_wr[bidx(i_wq_addr[i])] |= i_wq_starved[i];
-      end
-      if (i_wq_pending[i] && i_wq_starved[i] && !i_wq_row_hit[i]) begin
-        row_st_wr[bidx(i_wq_addr[i])] = 1'b1;
-      end
-    end
-  end
+  // Pending row hits per bank, per queue: any, two or more, starved; a starved entry that needs
+  // a new row. Two or more hits over both queues decide the auto-precharge.
+  ard_sched_bsum #(
+    .CFG (CFG),
+    .N   (RD)
+  ) u_rq_bsum (
+    .i_pending (i_rq_pending),
+    .i_retry   (i_rq_retry),
+    .i_row_hit (i_rq_row_hit),
+    .i_addr    (i_rq_addr),
+    .i_starved (i_rq_starved),
+    .o_hit     (hit_rd),
+    .o_hit_two (two_rd),
+    .o_hit_st  (hit_st_rd),
+    .o_row_st  (row_st_rd)
+  );
+
+  ard_sched_bsum #(
+    .CFG (CFG),
+    .N   (WD)
+  ) u_wq_bsum (
+    .i_pending (i_wq_pending),
+    .i_retry   ('0),
+    .i_row_hit (i_wq_row_hit),
+    .i_addr    (i_wq_addr),
+    .i_starved (i_wq_starved),
+    .o_hit     (hit_wr),
+    .o_hit_two (two_wr),
+    .o_hit_st  (hit_st_wr),
+    .o_row_st  (row_st_wr)
+  );
+
+  assign hit_two = two_rd | two_wr | (hit_rd & hit_wr);
 
   // A miss may close a row only when no hit of its own queue and none of the batch direction
   // is pending: hits of the other direction cannot be served in this batch, and waiting for
@@ -370,78 +386,64 @@ module ard_sched
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Stage 1 per entry
+  // Stage 1 per bank and queue
   // ---------------------------------------------------------------------------------------------
   ard_sched_elig #(
-    .CFG (CFG),
-    .N   (RD)
+    .CFG(CFG)
   ) u_rq_elig (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_pending   (i_rq_pending),
-    .i_retry     (i_rq_retry),
-    .i_row_hit   (i_rq_row_hit),
-    .i_addr      (i_rq_addr),
-    .i_qos       (i_rq_qos),
-    .i_starved   (i_rq_starved),
-    .i_x0_valid  (o_rq_issue_valid),
-    .i_x0_idx    (o_rq_issue_idx),
-    .i_open      (open),
-    .i_hit_any   (rq_hit_block),
-    .i_hit_starved (rq_hit_st),
-    .i_row_starved (row_starved),
-    .i_ap        (ap_bank),
-    .i_act_ok    (s1_act),
-    .i_pre_ok    (s1_pre),
-    .i_col_ok    (s1_rd),
-    .i_act_block (act_block),
-    .i_row_block (row_block),
-    .i_col_block (col_block),
-    .o_col_ok    (rq_col_ok),
-    .o_col_phase (rq_col_phase),
-    .o_col_ap    (rq_col_ap),
-    .o_row_ok    (rq_row_ok),
-    .o_row_act   (rq_row_act),
-    .o_row_phase (rq_row_phase),
-    .o_starved   (rq_starved_r),
-    .o_urgent    (rq_urgent_r),
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_open             (open),
+    .i_hit_block        (rq_hit_block),
+    .i_hit_starved      (rq_hit_st),
+    .i_row_starved      (row_starved),
+    .i_own_hit_st       (hit_st_rd),
+    .i_own_row_st       (row_st_rd),
+    .i_ap               (ap_bank),
+    .i_act_ok           (s1_act),
+    .i_pre_ok           (s1_pre),
+    .i_col_ok           (s1_rd),
+    .i_act_block        (act_block),
+    .i_row_block        (row_block),
+    .i_col_block        (col_block),
+    .o_col_n            (rq_col_n),
+    .o_col_s            (rq_col_s),
+    .o_col_phase        (rq_col_phase),
+    .o_col_ap           (rq_col_ap),
+    .o_row_n            (rq_row_n),
+    .o_row_x            (rq_row_x),
+    .o_row_act          (rq_row_act),
+    .o_row_phase        (rq_row_phase),
     .o_starved_col_grp  (rq_starved_col_grp),
     .o_starved_act_rank (rq_starved_act_rank)
   );
 
   ard_sched_elig #(
-    .CFG (CFG),
-    .N   (WD)
+    .CFG(CFG)
   ) u_wq_elig (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_pending   (i_wq_pending),
-    .i_retry     ('0),
-    .i_row_hit   (i_wq_row_hit),
-    .i_addr      (i_wq_addr),
-    .i_qos       (i_wq_qos),
-    .i_starved   (i_wq_starved),
-    .i_x0_valid  (o_wq_issue_valid),
-    .i_x0_idx    (o_wq_issue_idx),
-    .i_open      (open),
-    .i_hit_any   (wq_hit_block),
-    .i_hit_starved (wq_hit_st),
-    .i_row_starved (row_starved),
-    .i_ap        (ap_bank),
-    .i_act_ok    (s1_act),
-    .i_pre_ok    (s1_pre),
-    .i_col_ok    (s1_wr),
-    .i_act_block (act_block),
-    .i_row_block (row_block),
-    .i_col_block (col_block),
-    .o_col_ok    (wq_col_ok),
-    .o_col_phase (wq_col_phase),
-    .o_col_ap    (wq_col_ap),
-    .o_row_ok    (wq_row_ok),
-    .o_row_act   (wq_row_act),
-    .o_row_phase (wq_row_phase),
-    .o_starved   (wq_starved_r),
-    .o_urgent    (wq_urgent_r),
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_open             (open),
+    .i_hit_block        (wq_hit_block),
+    .i_hit_starved      (wq_hit_st),
+    .i_row_starved      (row_starved),
+    .i_own_hit_st       (hit_st_wr),
+    .i_own_row_st       (row_st_wr),
+    .i_ap               (ap_bank),
+    .i_act_ok           (s1_act),
+    .i_pre_ok           (s1_pre),
+    .i_col_ok           (s1_wr),
+    .i_act_block        (act_block),
+    .i_row_block        (row_block),
+    .i_col_block        (col_block),
+    .o_col_n            (wq_col_n),
+    .o_col_s            (wq_col_s),
+    .o_col_phase        (wq_col_phase),
+    .o_col_ap           (wq_col_ap),
+    .o_row_n            (wq_row_n),
+    .o_row_x            (wq_row_x),
+    .o_row_act          (wq_row_act),
+    .o_row_phase        (wq_row_phase),
     .o_starved_col_grp  (wq_starved_col_grp),
     .o_starved_act_rank (wq_starved_act_rank)
   );
@@ -478,84 +480,108 @@ module ard_sched
   // ---------------------------------------------------------------------------------------------
   // Stage 2: picks
   // ---------------------------------------------------------------------------------------------
-  // verilator lint_off PINCONNECTEMPTY
-  // (a row command is addressed by the entry's bank and row, not by its index)
+  // Urgent QoS (AxQOS 8..15)
+  always_comb begin
+    for (int i = 0; i < RD; i++) begin
+      rq_urgent[i] = i_rq_qos[i][AXI_QOS_W-1];
+    end
+    for (int i = 0; i < WD; i++) begin
+      wq_urgent[i] = i_wq_qos[i][AXI_QOS_W-1];
+    end
+  end
+
   ard_sched_pick #(
     .CFG   (CFG),
     .N     (RD),
     .IS_WR (1'b0)
   ) u_rq_pick (
-    .i_col_ok         (rq_col_ok),
-    .i_col_phase      (rq_col_phase),
-    .i_col_ap         (rq_col_ap),
-    .i_row_ok         (rq_row_ok),
-    .i_row_act        (rq_row_act),
-    .i_row_phase      (rq_row_phase),
-    .i_starved        (rq_starved_r),
-    .i_urgent         (rq_urgent_r),
-    .i_pending        (i_rq_pending),
-    .i_addr           (i_rq_addr),
-    .i_older          (i_rq_older),
-    .i_x1_row         (row_r),
-    .i_x1_col         (col_r),
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_col_n            (rq_col_n),
+    .i_col_s            (rq_col_s),
+    .i_col_phase        (rq_col_phase),
+    .i_col_ap           (rq_col_ap),
+    .i_row_n            (rq_row_n),
+    .i_row_x            (rq_row_x),
+    .i_row_act          (rq_row_act),
+    .i_row_phase        (rq_row_phase),
+    .i_pending          (i_rq_pending),
+    .i_retry            (i_rq_retry),
+    .i_row_hit          (i_rq_row_hit),
+    .i_starved          (i_rq_starved),
+    .i_urgent           (rq_urgent),
+    .i_addr             (i_rq_addr),
+    .i_older            (i_rq_older),
+    .i_x1_row           (row_r),
+    .i_x1_col           (col_r),
+    .i_x1_issue_valid   (o_rq_issue_valid),
+    .i_x1_issue_idx     (o_rq_issue_idx),
+    .i_kp1              (kp1_r),
+    .i_faw              (faw),
+    .i_gear_down        (gd_r),
+    .i_col_en           ((mode_r == MODE_RD) && (credit_r != '0) && !i_halt),
+    .i_row_en           (!i_halt),
     .i_starved_col_grp  (rq_starved_col_grp),
     .i_starved_act_rank (starved_act_rank),
-    .i_x1_issue_valid (o_rq_issue_valid),
-    .i_x1_issue_idx   (o_rq_issue_idx),
-    .i_kp1            (kp1_r),
-    .i_faw            (faw),
-    .i_gear_down      (gd_r),
-    .i_col_en         ((mode_r == MODE_RD) && (credit_r != '0) && !i_halt),
-    .i_row_en         (!i_halt),
-    .o_col_valid      (rc_valid),
-    .o_col_idx        (rc_idx),
-    .o_col_addr       (rc_addr),
-    .o_col_phase      (rc_phase),
-    .o_col_ap         (rc_ap),
-    .o_row_valid      (rr_valid),
-    .o_row_idx        (),
-    .o_row_addr       (rr_addr),
-    .o_row_phase      (rr_phase),
-    .o_row_act        (rr_act)
+    .o_col_valid        (rc_valid),
+    .o_col_idx          (rc_idx),
+    .o_col_addr         (rc_addr),
+    .o_col_phase        (rc_phase),
+    .o_col_ap           (rc_ap),
+    .o_row_valid        (rr_valid),
+    .o_row_addr         (rr_addr),
+    .o_row_phase        (rr_phase),
+    .o_row_act          (rr_act),
+    .o_bank_col_n       (rq_bank_col_n),
+    .o_bank_col_phase   (rq_bank_col_phase)
   );
 
+  // verilator lint_off PINCONNECTEMPTY
+  // (the idle fast path takes reads only)
   ard_sched_pick #(
     .CFG   (CFG),
     .N     (WD),
     .IS_WR (1'b1)
   ) u_wq_pick (
-    .i_col_ok         (wq_col_ok),
-    .i_col_phase      (wq_col_phase),
-    .i_col_ap         (wq_col_ap),
-    .i_row_ok         (wq_row_ok),
-    .i_row_act        (wq_row_act),
-    .i_row_phase      (wq_row_phase),
-    .i_starved        (wq_starved_r),
-    .i_urgent         (wq_urgent_r),
-    .i_pending        (i_wq_pending),
-    .i_addr           (i_wq_addr),
-    .i_older          (i_wq_older),
-    .i_x1_row         (row_r),
-    .i_x1_col         (col_r),
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_col_n            (wq_col_n),
+    .i_col_s            (wq_col_s),
+    .i_col_phase        (wq_col_phase),
+    .i_col_ap           (wq_col_ap),
+    .i_row_n            (wq_row_n),
+    .i_row_x            (wq_row_x),
+    .i_row_act          (wq_row_act),
+    .i_row_phase        (wq_row_phase),
+    .i_pending          (i_wq_pending),
+    .i_retry            ('0),
+    .i_row_hit          (i_wq_row_hit),
+    .i_starved          (i_wq_starved),
+    .i_urgent           (wq_urgent),
+    .i_addr             (i_wq_addr),
+    .i_older            (i_wq_older),
+    .i_x1_row           (row_r),
+    .i_x1_col           (col_r),
+    .i_x1_issue_valid   (o_wq_issue_valid),
+    .i_x1_issue_idx     (o_wq_issue_idx),
+    .i_kp1              (kp1_r),
+    .i_faw              (faw),
+    .i_gear_down        (gd_r),
+    .i_col_en           ((mode_r == MODE_WR) && !i_halt),
+    .i_row_en           (!i_halt),
     .i_starved_col_grp  (wq_starved_col_grp),
     .i_starved_act_rank (starved_act_rank),
-    .i_x1_issue_valid (o_wq_issue_valid),
-    .i_x1_issue_idx   (o_wq_issue_idx),
-    .i_kp1            (kp1_r),
-    .i_faw            (faw),
-    .i_gear_down      (gd_r),
-    .i_col_en         ((mode_r == MODE_WR) && !i_halt),
-    .i_row_en         (!i_halt),
-    .o_col_valid      (wc_valid),
-    .o_col_idx        (wc_idx),
-    .o_col_addr       (wc_addr),
-    .o_col_phase      (wc_phase),
-    .o_col_ap         (wc_ap),
-    .o_row_valid      (wr_valid),
-    .o_row_idx        (),
-    .o_row_addr       (wr_addr),
-    .o_row_phase      (wr_phase),
-    .o_row_act        (wr_act)
+    .o_col_valid        (wc_valid),
+    .o_col_idx          (wc_idx),
+    .o_col_addr         (wc_addr),
+    .o_col_phase        (wc_phase),
+    .o_col_ap           (wc_ap),
+    .o_row_valid        (wr_valid),
+    .o_row_addr         (wr_addr),
+    .o_row_phase        (wr_phase),
+    .o_row_act          (wr_act),
+    .o_bank_col_n       (),
+    .o_bank_col_phase   ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -630,7 +656,17 @@ module ard_sched
   end
   // verilator lint_on UNUSEDSIGNAL
 
-  // Column slot: the batch direction's pick
+  // Idle fast path: a port read entering the read queue in this cycle that hits an open row is
+  // picked straight from the insert when the read pick has no candidate, with the bank's
+  // stage-2 eligibility (the same timing answers and masks as a queued entry of that bank). The
+  // queue shows the entry pending in the next cycle, when this command is in the output
+  // register and masked like any other issued entry.
+  always_comb begin
+    fast_bank  = bidx(i_rq_ins_addr);
+    fast_valid = i_rq_ins_valid && i_rq_ins_hit && !rc_valid && rq_bank_col_n[fast_bank];
+  end
+
+  // Column slot: the batch direction's pick, or the fast path in read mode
   always_comb begin
     col_sel    = '0;
     col_sel_rd = (mode_r == MODE_RD);
@@ -641,6 +677,12 @@ module ard_sched
       col_sel.phase = rc_phase;
       col_sel.qidx  = col_sel_idx;
       col_sel.addr  = rc_addr;
+    end else if (col_sel_rd && fast_valid) begin
+      col_sel.valid = 1'b1;
+      col_sel.cmd   = rq_col_ap[fast_bank] ? CMD_RDA : CMD_RD;
+      col_sel.phase = rq_bank_col_phase[fast_bank];
+      col_sel.qidx  = 6'(i_rq_ins_idx);
+      col_sel.addr  = i_rq_ins_addr;
     end else if (!col_sel_rd && wc_valid) begin
       col_sel.valid = 1'b1;
       col_sel.cmd   = wc_ap ? CMD_WRA : CMD_WR;
@@ -707,16 +749,23 @@ module ard_sched
     rd_starving = (i_rq_pending & i_rq_starved) != '0;
     wr_starving = (i_wq_pending & i_wq_starved) != '0;
     mode_nxt    = mode_r;
+    // A starved entry of the other direction ends the batch after STARVE_BATCH commands, unless
+    // this direction has starved entries too (then the minimum batch applies), so that a long
+    // minimum batch cannot hold a starved entry past the starvation cap for long.
     if (mode_r == MODE_RD) begin
       if (wr_waiting && (!rd_waiting ||
-          ((batch_cnt_r >= i_sched.rd_min_batch) &&
-           ((7'(i_wq_count) >= i_sched.wr_hi_wm) || wr_starving)))) begin
+          ((batch_cnt_r >= i_sched.rd_min_batch) && (7'(i_wq_count) >= i_sched.wr_hi_wm)) ||
+          (wr_starving && (batch_cnt_r >= (rd_starving ? i_sched.rd_min_batch :
+                                            STARVE_BATCH))))) begin
         mode_nxt = MODE_WR;
       end
     end else begin
-      if (rd_waiting && (!wr_waiting ||
-          ((batch_cnt_r >= i_sched.wr_min_batch) &&
-           ((7'(i_wq_count) <= i_sched.wr_lo_wm) || rd_starving)))) begin
+      // Without a write waiting the scheduler returns to read mode, so that an idle read is not
+      // delayed by a mode switch.
+      if (!wr_waiting || (rd_waiting &&
+          (((batch_cnt_r >= i_sched.wr_min_batch) && (7'(i_wq_count) <= i_sched.wr_lo_wm)) ||
+           (rd_starving && (batch_cnt_r >= (wr_starving ? i_sched.wr_min_batch :
+                                             STARVE_BATCH)))))) begin
         mode_nxt = MODE_RD;
       end
     end
@@ -808,7 +857,12 @@ module ard_sched
   // Column commands only to row hits of pending entries.
   a_rd_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rq_issue_nxt |-> i_rq_pending[col_nxt.qidx[RIW-1:0]] && i_rq_row_hit[col_nxt.qidx[RIW-1:0]]);
+    rq_issue_nxt |-> (i_rq_pending[col_nxt.qidx[RIW-1:0]] && i_rq_row_hit[col_nxt.qidx[RIW-1:0]]) ||
+                     (fast_valid && i_rq_ins_valid && (col_nxt.qidx[RIW-1:0] == i_rq_ins_idx)));
+  // The fast path takes an entry that was free (the queue shows it pending in the next cycle).
+  a_fast_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rq_issue_nxt && !rc_valid) |=> i_rq_pending[o_rq_issue_idx] && i_rq_row_hit[o_rq_issue_idx]);
   a_wr_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wq_issue_nxt |-> i_wq_pending[col_nxt.qidx[WIW-1:0]] && i_wq_row_hit[col_nxt.qidx[WIW-1:0]]);

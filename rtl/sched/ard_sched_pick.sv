@@ -1,13 +1,16 @@
 // ard_sched_pick: scheduler stage 2 for one queue: final eligibility and the two picks.
-// Function: the registered stage-1 eligibility does not know the command picked in the
-// previous cycle, which is now in the output register (one cycle before the target cycle).
-// Each entry applies that command's constraints (same-bank and same-rank masks, tCCD, tRRD,
-// turnaround floors, the four-activate window for ACTs), gear-down rounding and the enables,
-// then a priority picker (starved, urgent, oldest) grants one column command and one row
-// command (ACT or PRE) among the entries. The winners' phase, auto-precharge and address are
-// selected with the one-hot grants.
-// Latency: combinational (the caller registers the result into the output register).
-// Handshakes: none; grants are one-hot or zero.
+// Function: the registered per-bank eligibility of stage 1 does not know the command picked in
+// the previous cycle, which is now in the output register (one cycle before the target cycle).
+// Each bank applies that command's constraints (same-bank and same-rank masks, tCCD, tRRD,
+// turnaround floors, the four-activate window for ACTs), gear-down rounding and the
+// starvation protection, giving a few eligibility bits per bank. Each entry then reads the bits
+// of its class (starved, in retry, other) through one multiplexer by its bank index, with its
+// own state from the queue (pending, not in retry, row hit; the entry of the output register's
+// column command is masked). A priority picker (starved, then urgent QoS, then oldest, with the
+// queue's age matrix) grants one column command and one row command (ACT or PRE); the phase,
+// auto-precharge and kind of the winner come from its bank.
+// Latency: combinational (the caller registers the result into the output register); the clock
+// only samples the assertions. Handshakes: none; grants are one-hot or zero.
 module ard_sched_pick
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -17,17 +20,23 @@ module ard_sched_pick
   parameter int unsigned N     = 64,
   parameter bit          IS_WR = 1'b0
 ) (
-  // Stage-1 eligibility (registered)
-  input  logic [N-1:0]                        i_col_ok,
-  input  logic [N-1:0][PHASE_W-1:0]           i_col_phase,
-  input  logic [N-1:0]                        i_col_ap,
-  input  logic [N-1:0]                        i_row_ok,
-  input  logic [N-1:0]                        i_row_act,
-  input  logic [N-1:0][PHASE_W-1:0]           i_row_phase,
-  input  logic [N-1:0]                        i_starved,
-  input  logic [N-1:0]                        i_urgent,
+  input  logic                                i_clk,
+  input  logic                                i_rst_n,
+  // Stage-1 eligibility per bank (registered)
+  input  logic [CFG.NUM_GBANKS-1:0]           i_col_n,
+  input  logic [CFG.NUM_GBANKS-1:0]           i_col_s,
+  input  logic [CFG.NUM_GBANKS-1:0][PHASE_W-1:0] i_col_phase,
+  input  logic [CFG.NUM_GBANKS-1:0]           i_col_ap,
+  input  logic [CFG.NUM_GBANKS-1:0]           i_row_n,
+  input  logic [CFG.NUM_GBANKS-1:0]           i_row_x,
+  input  logic [CFG.NUM_GBANKS-1:0]           i_row_act,
+  input  logic [CFG.NUM_GBANKS-1:0][PHASE_W-1:0] i_row_phase,
   // Queue view (current)
   input  logic [N-1:0]                        i_pending,
+  input  logic [N-1:0]                        i_retry,
+  input  logic [N-1:0]                        i_row_hit,
+  input  logic [N-1:0]                        i_starved,
+  input  logic [N-1:0]                        i_urgent,
   input  line_addr_t [N-1:0]                  i_addr,
   input  logic [N-1:0][N-1:0]                 i_older,
   // Commands in the output register and their floors at distance 1
@@ -52,24 +61,55 @@ module ard_sched_pick
   output logic                                o_col_ap,
   // Row pick
   output logic                                o_row_valid,
-  output logic [$clog2(N)-1:0]                o_row_idx,
   output line_addr_t                          o_row_addr,
   output logic [PHASE_W-1:0]                  o_row_phase,
-  output logic                                o_row_act
+  output logic                                o_row_act,
+  // Per bank: column command legal for an entry that is not starved, and its phase
+  output logic [CFG.NUM_GBANKS-1:0]           o_bank_col_n,
+  output logic [CFG.NUM_GBANKS-1:0][PHASE_W-1:0] o_bank_col_phase
 );
 
+  localparam int unsigned NB = CFG.NUM_GBANKS;
+  localparam int unsigned NR = CFG.NUM_RANKS;
   localparam int unsigned IW = $clog2(N);
+  localparam int unsigned BIDX_W = $clog2(NB);
   localparam tgt_e COL_TGT = IS_WR ? TGT_WR : TGT_RD;
 
-  logic [N-1:0]              col_req;
-  logic [N-1:0][PHASE_W-1:0] col_fin;
-  logic [N-1:0]              row_req;
-  logic [N-1:0][PHASE_W-1:0] row_fin;
-  logic [N-1:0]              col_gnt;
-  logic [N-1:0]              row_gnt;
-  logic [N-1:0]              col_yield;
-  logic [CFG.NUM_RANKS-1:0]  col_starved_rank;  // ranks with a starved column candidate
-  logic [N-1:0]              row_yield;
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("ard_sched_pick: unsupported configuration");
+  end
+
+  // Per-bank final eligibility: {row_x, row_n, col_s, col_n}
+  localparam int unsigned EL_COL_N = 0;
+  localparam int unsigned EL_COL_S = 1;
+  localparam int unsigned EL_ROW_N = 2;
+  localparam int unsigned EL_ROW_X = 3;
+  localparam int unsigned EL_W = 4;
+
+  logic [NB-1:0][EL_W-1:0]    bank_el;
+  logic [NB-1:0][PHASE_W-1:0] col_fin;
+  logic [NB-1:0][PHASE_W-1:0] row_fin;
+  logic [NR-1:0]              col_starved_rank;  // ranks with a starved column candidate
+  logic [N-1:0]               col_req;
+  logic [N-1:0]               row_req;
+  logic [N-1:0]               col_gnt;
+  logic [N-1:0]               row_gnt;
+  logic [IW-1:0]              row_idx;
+  logic [BIDX_W-1:0]          col_bank;
+  logic [BIDX_W-1:0]          row_bank;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // (rank bits above NUM_RANKS are zero and not decoded)
+  function automatic logic [BIDX_W-1:0] bidx(input line_addr_t addr);
+    logic [GBANK_W-1:0] gb;
+    gb = gbank_of(addr);
+    return gb[BIDX_W-1:0];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic int rank_of(input int b);
+    return b / BANKS_PER_RANK;
+  endfunction
 
   // Starvation protection: a starved entry that is legal in stage 1 can still be blocked in
   // stage 2 by the previous pick (tCCD_L of its bank group, the rank-switch gap, tRRD, tFAW),
@@ -77,64 +117,62 @@ module ard_sched_pick
   // starved therefore yields when it would block such an entry: a column command of the
   // starved entry's bank group or of another rank, an ACT of the starved ACT's rank.
   always_comb begin
-    for (int k = 0; k < CFG.NUM_RANKS; k++) begin
+    for (int k = 0; k < NR; k++) begin
       col_starved_rank[k] = i_starved_col_grp[k*NUM_BG+:NUM_BG] != '0;
     end
   end
 
+  // Final per-bank eligibility with the output register's commands at distance 1
   always_comb begin
-    for (int i = 0; i < N; i++) begin
-      logic [CFG.NUM_RANKS-1:0] other_ranks;
-      other_ranks  = ~(CFG.NUM_RANKS'(1) << rank_idx(i_addr[i]));
-      col_yield[i] = !i_starved[i] &&
-                     (i_starved_col_grp[rank_idx(i_addr[i])*NUM_BG+int'(i_addr[i].bg)] ||
-                      ((col_starved_rank & other_ranks) != '0));
-      row_yield[i] = !i_starved[i] && i_row_act[i] && i_starved_act_rank[rank_idx(i_addr[i])];
-    end
-  end
-
-  // verilator lint_off UNUSEDSIGNAL
-  // (only the rank field is read)
-  function automatic int rank_idx(input line_addr_t addr);
-    logic [RANK_W-1:0] r;
-    r = addr.rank & RANK_W'(CFG.NUM_RANKS - 1);
-    return int'(r);
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Final column eligibility
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      phase_ok_t s1;
-      phase_ok_t fin;
-      s1.blocked = 1'b0;
-      s1.phase   = i_col_phase[i];
-      fin        = gear_down(later(s1, inflight(COL_TGT, i_addr[i].rank, i_addr[i].bg,
-                                                i_addr[i].ba, i_x1_row, i_x1_col, i_kp1)),
-                             i_gear_down);
-      col_req[i] = i_col_en && i_col_ok[i] && i_pending[i] && !fin.blocked &&
-                   !(i_x1_issue_valid && (i_x1_issue_idx == IW'(i))) &&
-                   !col_yield[i];
-      col_fin[i] = fin.phase;
-    end
-  end
-
-  // Final row eligibility
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      phase_ok_t s1;
-      phase_ok_t fin;
-      s1.blocked = 1'b0;
-      s1.phase   = i_row_phase[i];
-      fin        = later(s1, inflight(i_row_act[i] ? TGT_ACT : TGT_PRE, i_addr[i].rank,
-                                      i_addr[i].bg, i_addr[i].ba, i_x1_row, i_x1_col, i_kp1));
-      if (i_row_act[i]) begin
-        fin = later(fin, i_faw[rank_idx(i_addr[i])]);
+    for (int b = 0; b < NB; b++) begin
+      logic [RANK_W-1:0] rk;
+      logic [BG_W-1:0]   bg;
+      logic [BA_W-1:0]   ba;
+      logic [NR-1:0]     other_ranks;
+      logic              col_yield;
+      logic              row_yield;
+      phase_ok_t         s1;
+      phase_ok_t         cfin;
+      phase_ok_t         rfin;
+      rk          = RANK_W'(rank_of(b));
+      bg          = BG_W'(b / NUM_BA);
+      ba          = BA_W'(b);
+      other_ranks = ~(NR'(1) << rank_of(b));
+      col_yield   = i_starved_col_grp[b/NUM_BA] || ((col_starved_rank & other_ranks) != '0);
+      row_yield   = i_row_act[b] && i_starved_act_rank[rank_of(b)];
+      // Column command
+      s1.blocked  = 1'b0;
+      s1.phase    = i_col_phase[b];
+      cfin        = gear_down(later(s1, inflight(COL_TGT, rk, bg, ba, i_x1_row, i_x1_col,
+                                                 i_kp1)), i_gear_down);
+      // Row command
+      s1.phase    = i_row_phase[b];
+      rfin        = later(s1, inflight(i_row_act[b] ? TGT_ACT : TGT_PRE, rk, bg, ba, i_x1_row,
+                                       i_x1_col, i_kp1));
+      if (i_row_act[b]) begin
+        rfin = later(rfin, i_faw[rank_of(b)]);
       end
-      fin        = gear_down(fin, i_gear_down);
-      row_req[i] = i_row_en && i_row_ok[i] && i_pending[i] && !fin.blocked &&
-                   !row_yield[i];
-      row_fin[i] = fin.phase;
+      rfin        = gear_down(rfin, i_gear_down);
+      col_fin[b]  = cfin.phase;
+      row_fin[b]  = rfin.phase;
+      bank_el[b][EL_COL_N] = i_col_en && i_col_n[b] && !cfin.blocked && !col_yield;
+      bank_el[b][EL_COL_S] = i_col_en && i_col_s[b] && !cfin.blocked;
+      bank_el[b][EL_ROW_N] = i_row_en && i_row_n[b] && !rfin.blocked && !row_yield;
+      bank_el[b][EL_ROW_X] = i_row_en && i_row_x[b] && !rfin.blocked;
+    end
+  end
+
+  // Entry requests: the entry's own state and one lookup of its bank's bits
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      logic [EL_W-1:0] el;
+      logic            x1_entry;
+      el         = bank_el[bidx(i_addr[i])];
+      x1_entry   = i_x1_issue_valid && (i_x1_issue_idx == IW'(i));
+      col_req[i] = i_pending[i] && !i_retry[i] && i_row_hit[i] && !x1_entry &&
+                   (i_starved[i] ? el[EL_COL_S] : el[EL_COL_N]);
+      row_req[i] = i_pending[i] && (i_retry[i] || !i_row_hit[i]) &&
+                   ((i_starved[i] || i_retry[i]) ? el[EL_ROW_X] : el[EL_ROW_N]);
     end
   end
 
@@ -158,26 +196,53 @@ module ard_sched_pick
     .i_urgent    (i_urgent),
     .i_older     (i_older),
     .o_gnt       (row_gnt),
-    .o_gnt_idx   (o_row_idx),
+    .o_gnt_idx   (row_idx),
     .o_gnt_valid (o_row_valid)
   );
 
-  // Winner attributes through AND-OR multiplexers on the one-hot grants
+  // Winner addresses through AND-OR multiplexers on the one-hot grants
   always_comb begin
-    o_col_addr  = '0;
-    o_col_phase = '0;
-    o_col_ap    = 1'b0;
-    o_row_addr  = '0;
-    o_row_phase = '0;
-    o_row_act   = 1'b0;
+    o_col_addr = '0;
+    o_row_addr = '0;
     for (int i = 0; i < N; i++) begin
       o_col_addr |= i_addr[i] & {LINE_ADDR_W{col_gnt[i]}};
-      o_col_phase |= col_fin[i] & {PHASE_W{col_gnt[i]}};
-      o_col_ap |= i_col_ap[i] && col_gnt[i];
       o_row_addr |= i_addr[i] & {LINE_ADDR_W{row_gnt[i]}};
-      o_row_phase |= row_fin[i] & {PHASE_W{row_gnt[i]}};
-      o_row_act |= i_row_act[i] && row_gnt[i];
     end
   end
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      o_bank_col_n[b] = bank_el[b][EL_COL_N];
+    end
+    o_bank_col_phase = col_fin;
+  end
+
+  // Winner attributes from its bank
+  always_comb begin
+    col_bank    = bidx(o_col_addr);
+    row_bank    = bidx(o_row_addr);
+    o_col_phase = col_fin[col_bank];
+    o_col_ap    = i_col_ap[col_bank];
+    o_row_phase = row_fin[row_bank];
+    o_row_act   = i_row_act[row_bank];
+  end
+
+`ifndef SYNTHESIS
+  // A pick with requests grants exactly one requesting entry (the age order is total).
+  a_col_gnt_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (col_req != '0) |-> $onehot(
+      col_gnt
+  ) && ((col_gnt & col_req) == col_gnt));
+  a_row_gnt_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (row_req != '0) |-> $onehot(
+      row_gnt
+  ) && ((row_gnt & row_req) == row_gnt));
+  a_col_gnt_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (col_req == '0) |-> (col_gnt == '0));
+  a_row_gnt_none :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (row_req == '0) |-> (row_gnt == '0));
+  a_row_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row_valid |-> row_gnt[row_idx]);
+`endif
 
 endmodule

@@ -1,9 +1,10 @@
 // ard_sched_prio: priority picker of the scheduler over N queue entries (combinational).
 // Function: grants the oldest starved requester; without one, the oldest urgent (high QoS)
-// requester; without one, the oldest requester. Three age pickers work in parallel and the
-// result is selected by whether any starved or urgent requester exists, so the depth is one
-// age picker plus a 2:1 select.
-// Latency: combinational. Handshakes: none; o_gnt is one-hot or zero.
+// requester; without one, the oldest requester. The request vector is first narrowed to the
+// highest class present (two OR reductions and a 3:1 select), then one age picker grants, so
+// the depth is an OR tree, a select and one age picker.
+// Latency: combinational. Handshakes: none; o_gnt is one-hot or zero, and one-hot whenever a
+// request is present and i_older is a total order.
 module ard_sched_prio #(
   parameter int unsigned N = 8
 ) (
@@ -16,65 +17,30 @@ module ard_sched_prio #(
   output logic                 o_gnt_valid
 );
 
-  localparam int unsigned IW = $clog2(N);
-
-  logic [N-1:0]  req_starved;
-  logic [N-1:0]  req_urgent;
-  logic [N-1:0]  gnt_starved;
-  logic [N-1:0]  gnt_urgent;
-  logic [N-1:0]  gnt_all;
-  logic [IW-1:0] idx_starved;
-  logic [IW-1:0] idx_urgent;
-  logic [IW-1:0] idx_all;
-  logic          any_starved;
-  logic          any_urgent;
-  logic          any_all;
-
-  assign req_starved = i_req & i_starved;
-  assign req_urgent  = i_req & i_urgent;
-
-  ard_age_pick #(
-    .N(N)
-  ) u_starved (
-    .i_req       (req_starved),
-    .i_older     (i_older),
-    .o_gnt       (gnt_starved),
-    .o_gnt_idx   (idx_starved),
-    .o_gnt_valid (any_starved)
-  );
-
-  ard_age_pick #(
-    .N(N)
-  ) u_urgent (
-    .i_req       (req_urgent),
-    .i_older     (i_older),
-    .o_gnt       (gnt_urgent),
-    .o_gnt_idx   (idx_urgent),
-    .o_gnt_valid (any_urgent)
-  );
-
-  ard_age_pick #(
-    .N(N)
-  ) u_all (
-    .i_req       (i_req),
-    .i_older     (i_older),
-    .o_gnt       (gnt_all),
-    .o_gnt_idx   (idx_all),
-    .o_gnt_valid (any_all)
-  );
+  logic [N-1:0] req_starved;
+  logic [N-1:0] req_urgent;
+  logic [N-1:0] req_class;
 
   always_comb begin
-    if (any_starved) begin
-      o_gnt     = gnt_starved;
-      o_gnt_idx = idx_starved;
-    end else if (any_urgent) begin
-      o_gnt     = gnt_urgent;
-      o_gnt_idx = idx_urgent;
+    req_starved = i_req & i_starved;
+    req_urgent  = i_req & i_urgent;
+    if (req_starved != '0) begin
+      req_class = req_starved;
+    end else if (req_urgent != '0) begin
+      req_class = req_urgent;
     end else begin
-      o_gnt     = gnt_all;
-      o_gnt_idx = idx_all;
+      req_class = i_req;
     end
-    o_gnt_valid = any_all;
   end
+
+  ard_age_pick #(
+    .N(N)
+  ) u_pick (
+    .i_req       (req_class),
+    .i_older     (i_older),
+    .o_gnt       (o_gnt),
+    .o_gnt_idx   (o_gnt_idx),
+    .o_gnt_valid (o_gnt_valid)
+  );
 
 endmodule

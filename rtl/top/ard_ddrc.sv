@@ -318,6 +318,7 @@ module ard_ddrc
   logic [CFG.PORT_W-1:0]         rq_ins_port;
   logic [CFG.SLOT_W-1:0]         rq_ins_slot;
   logic [AXI_QOS_W-1:0]          rq_ins_qos;
+  logic                          rq_ins_hit;
   logic                          rq_retire_valid;
   logic [CFG.RQ_IDX_W-1:0]       rq_retire_idx;
   logic                          rq_retry_valid;
@@ -490,6 +491,7 @@ module ard_ddrc
     .i_ins_port            (rq_ins_port),
     .i_ins_slot            (rq_ins_slot),
     .i_ins_qos             (rq_ins_qos),
+    .o_ins_hit             (rq_ins_hit),
     .o_mnt_rmw_ok          (rq_mnt_rmw_ok),
     .o_mnt_scrub_ok        (rq_mnt_scrub_ok),
     .i_mnt_ins_valid       (wq_rmw_valid && rq_mnt_rmw_ok),
@@ -620,6 +622,10 @@ module ard_ddrc
     .i_rq_older            (rq_older),
     .i_rq_starved          (rq_starved),
     .i_rq_count            (rq_count),
+    .i_rq_ins_valid        (rq_ins_valid),
+    .i_rq_ins_idx          (rq_alloc_idx),
+    .i_rq_ins_addr         (rq_ins_addr),
+    .i_rq_ins_hit          (rq_ins_hit),
     .i_wq_pending          (wq_pending),
     .i_wq_row_hit          (wq_row_hit),
     .i_wq_addr             (wq_addr),
