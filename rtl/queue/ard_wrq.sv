@@ -49,6 +49,10 @@ module ard_wrq
   // Whole-line notification from ard_wrpath (merge filled the mask, or RMW merge done)
   input  logic                                            i_whole_set_valid,
   input  logic [CFG.WQ_IDX_W-1:0]                         i_whole_set_idx,
+  // RMW merge done in ard_wrpath: the old line of the entry has been merged (or, for an entry
+  // that a full write made whole meanwhile, discarded)
+  input  logic                                            i_rmw_done_valid,
+  input  logic [CFG.WQ_IDX_W-1:0]                         i_rmw_done_idx,
   // CAM view
   output logic [CFG.WRQ_DEPTH-1:0]                        o_valid,
   output line_addr_t [CFG.WRQ_DEPTH-1:0]                  o_addr,
@@ -118,6 +122,9 @@ module ard_wrq
   logic [N-1:0][N-1:0]                    wr_wait_r;
   logic [N-1:0][N-1:0]                    wr_wait_nxt;
   logic [N-1:0]                           rmw_done_r;
+  logic [N-1:0]                           rmw_out_r;    // RMW read accepted, merge not yet done
+  logic [N-1:0]                           rmw_out_nxt;
+  logic [N-1:0]                           rmw_busy;     // RMW request held or outstanding
   logic [N-1:0]                           rmw_done_nxt;
   logic                                   rmw_valid_r;
   logic                                   rmw_valid_nxt;
@@ -343,6 +350,22 @@ module ard_wrq
     end
   end
 
+  // An entry whose RMW read is requested or outstanding does not issue, even when a later full
+  // write has made it whole: otherwise it could issue and retire, and its buffer row be given
+  // to a new write, before the old line arrives and is merged into that row.
+  always_comb begin
+    rmw_out_nxt = rmw_out_r & ~ins_vec;
+    if (rmw_valid_r && i_rmw_ready) begin
+      rmw_out_nxt[rmw_idx_r] = 1'b1;
+    end
+    if (i_rmw_done_valid) begin
+      rmw_out_nxt[i_rmw_done_idx] = 1'b0;
+    end
+    for (int i = 0; i < N; i++) begin
+      rmw_busy[i] = rmw_out_r[i] || (rmw_valid_r && (rmw_idx_r == IW'(i)));
+    end
+  end
+
   // Entries not yet issued
   assign repend_ok = |repend_vec;
 
@@ -360,6 +383,7 @@ module ard_wrq
       rd_wait_r   <= '0;
       wr_wait_r   <= '0;
       rmw_done_r  <= '0;
+      rmw_out_r   <= '0;
       rmw_valid_r <= 1'b0;
       rmw_idx_r   <= '0;
       count_r     <= '0;
@@ -370,6 +394,7 @@ module ard_wrq
       rd_wait_r   <= rd_wait_nxt;
       wr_wait_r   <= wr_wait_nxt;
       rmw_done_r  <= rmw_done_nxt;
+      rmw_out_r   <= rmw_out_nxt;
       rmw_valid_r <= rmw_valid_nxt;
       rmw_idx_r   <= rmw_idx_nxt;
       count_r     <= count_nxt;
@@ -410,7 +435,8 @@ module ard_wrq
     for (int i = 0; i < N; i++) begin
       o_valid[i]    = valid_vec[i];
       o_issued[i]   = (state_r[i] == WQ_ISSUED) || (state_r[i] == WQ_RETIRING) || issue_vec[i];
-      o_pending[i]  = (state_r[i] == WQ_PENDING) && whole_r[i] && (rd_wait_r[i] == '0) &&
+      o_pending[i]  = (state_r[i] == WQ_PENDING) && whole_r[i] && !rmw_busy[i] &&
+                      (rd_wait_r[i] == '0) &&
                       (wr_wait_r[i] == '0) && !i_hold[i];
       o_row_hit[i]  = hit[i];
       o_starved[i]  = (state_r[i] == WQ_PENDING) && (wait_r[i] > i_sched.starve_cap);

@@ -386,6 +386,8 @@ module ard_ddrc
   logic [WD-1:0]                 wq_starved;
   logic [CFG.WQ_IDX_W:0]         wq_count;
   logic                          wq_rmw_valid;
+  logic                          wq_rmw_done_valid;  // the write path merged an RMW old line
+  logic [CFG.WQ_IDX_W-1:0]       wq_rmw_done_idx;
   logic [CFG.WQ_IDX_W-1:0]       wq_rmw_idx;
   line_addr_t                    wq_rmw_addr;
   logic [LINE_ADDR_PAR_W-1:0]    wq_rmw_addr_par;
@@ -608,6 +610,8 @@ module ard_ddrc
     .i_fwd_pending         (wq_fwd_pending),
     .i_whole_set_valid     (wq_whole_set_valid),
     .i_whole_set_idx       (wq_whole_set_idx),
+    .i_rmw_done_valid      (wq_rmw_done_valid),
+    .i_rmw_done_idx        (wq_rmw_done_idx),
     .o_valid               (wq_valid),
     .o_addr                (wq_addr),
     .o_issued              (wq_issued),
@@ -993,6 +997,8 @@ module ard_ddrc
     .i_rmw_ue          (rmw_ue),
     .o_whole_set_valid (wq_whole_set_valid),
     .o_whole_set_idx   (wq_whole_set_idx),
+    .o_rmw_done_valid  (wq_rmw_done_valid),
+    .o_rmw_done_idx    (wq_rmw_done_idx),
     .i_col_cmd         (col_cmd),
     .i_retire_valid    (wq_retire_valid),
     .i_retire_idx      (wq_retire_idx),

@@ -62,6 +62,9 @@ module ard_wrpath
   // Whole-line notification to ard_wrq
   output logic                                      o_whole_set_valid,
   output logic [CFG.WQ_IDX_W-1:0]                   o_whole_set_idx,
+  // RMW merge done (the old line of the entry is merged or, for a whole row, discarded)
+  output logic                                      o_rmw_done_valid,
+  output logic [CFG.WQ_IDX_W-1:0]                   o_rmw_done_idx,
   // Issued column commands (the scheduler's registered output) and write retire
   input  col_cmd_t                                  i_col_cmd,
   input  logic                                      i_retire_valid,
@@ -358,7 +361,9 @@ module ard_wrpath
       mrg_par[k]         = inc_mask[k] ? ob_par_r[k] : row_par[k];
     end
     mrg_mask   = row_mask | inc_mask;
-    mrg_poison = ob_poison_r || (stored && dec_ue);
+    // The old line of an RMW read is discarded when a full write has made the row whole
+    // meanwhile: its uncorrectable flag must not poison the newer data.
+    mrg_poison = (ob_poison_r && !((ob_kind_r == OP_RMW) && (&row_mask))) || (stored && dec_ue);
     mrg_whole  = (&mrg_mask) && !(&row_mask) && stored;
   end
 
@@ -464,6 +469,8 @@ module ard_wrpath
   assign o_op_done         = op_done_r;
   assign o_whole_set_valid = whole_set_r;
   assign o_whole_set_idx   = whole_idx_r;
+  assign o_rmw_done_valid  = rmw_go;
+  assign o_rmw_done_idx    = rmw_buf_idx_r;
 
   // ---------------------------------------------------------------------------------------------
   // Per-row state updates: a new line sets them, merges and writes can only add poison, a
