@@ -74,8 +74,14 @@ module ard_dfi_seq
     S_PHY_INIT = 3'd0,  // dfi_init_start until dfi_init_complete
     S_FETCH = 3'd1,  // read the step registers
     S_EXEC = 3'd2,  // execute the step
-    S_DONE = 3'd3  // traffic released
+    S_DONE = 3'd3,  // traffic released
+    S_SKIP_SETTLE = 3'd4  // skip: CKE raised, wait SKIP_SETTLE_CYCLES before traffic
   } seq_state_e;
+
+  // With the list skipped the controller raises CKE itself (it is low from reset); the DRAM
+  // sees a power-down exit, so no command may follow within tXP. 16 controller cycles (64 nCK)
+  // cover tXP of every DDR4 speed grade (max(4 nCK, 6 ns), 10 nCK at DDR4-3200).
+  localparam int unsigned SKIP_SETTLE_CYCLES = 16;
 
   // ---------------------------------------------------------------------------------------------
   // Registers: the list, MRS_CMD, UPD_CTRL, CTRLUPD_INTERVAL
@@ -239,9 +245,8 @@ module ard_dfi_seq
           step_nxt    = '0;
           restart_nxt = start_cmd;
         end else if (skip) begin
-          state_nxt   = S_DONE;
+          state_nxt   = S_SKIP_SETTLE;
           skipped_nxt = 1'b1;
-          done_pulse  = 1'b1;
         end else if (init_op_e'(step_op_r[step_r][3:0]) == INIT_OP_END) begin
           state_nxt  = S_DONE;
           done_pulse = 1'b1;
@@ -259,6 +264,12 @@ module ard_dfi_seq
             state_nxt = S_FETCH;
             step_nxt  = step_r + 1'b1;
           end
+        end
+      end
+      S_SKIP_SETTLE: begin
+        if (wait_r <= 1) begin
+          state_nxt  = S_DONE;
+          done_pulse = 1'b1;
         end
       end
       S_DONE: begin
@@ -287,6 +298,10 @@ module ard_dfi_seq
     if ((state_r == S_FETCH) && !restart_r && skip) begin
       reset_n_nxt = 1'b1;
       cke_nxt     = populated;
+      wait_nxt    = WAIT_W'(SKIP_SETTLE_CYCLES);
+    end
+    if (state_r == S_SKIP_SETTLE) begin
+      wait_nxt = wait_r - 1'b1;
     end
     if ((state_r == S_FETCH) && !restart_r && !skip) begin
       wait_nxt        = WAIT_W'(step_arg_r[step_r]);

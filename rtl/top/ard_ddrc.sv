@@ -720,8 +720,8 @@ module ard_ddrc
     .i_cfg                  (cfg.refr),
     .i_tim                  (cfg.tim),
     .i_rank_en              (cfg.dfi.rank_en[NR-1:0]),
-    // DRAM initialized: by the DFI sequencer's list, or outside the controller (init_skip)
-    .i_dram_ready           (seq_init_done || cfg.dfi.init_skip),
+    // DRAM initialized: the DFI sequencer's list done, or skipped (init_skip) and settled
+    .i_dram_ready           (seq_init_done),
     .i_rq_valid             (rq_valid),
     .i_rq_addr              (rq_addr),
     .i_wq_valid             (wq_valid),
