@@ -6,7 +6,8 @@
 // MR2, MR5, MR6 tables), writes INIT_CTRL.start and waits for INIT_STATUS.done. Checks:
 // done and not skipped, IRQ_INIT_DONE, the device model saw 7 MRS and one ZQCL per rank.
 // Traffic: writes and random reads/writes on every port, checked by the scoreboard, with
-// controller updates every 1500 cycles and two PHY updates; no fault source may fire.
+// controller updates every 1500 cycles and two PHY updates (each seen, the bus idle while they
+// hold it); no fault source may fire.
 // Faults: FAULT_TEST forces each output (FAULT_ENABLE masks it, W1C clears it); a port
 // watchdog limit of 8 cycles makes one read of port 0 report port, direction and ID in
 // WDOG_PORT_INFO with a fatal fault; a PHY update held past TMO_PHYUPD sets tmo_phyupd; a read
@@ -278,6 +279,30 @@ class ard_test_init extends ard_test_base;
     expect_outputs(0, 0, 0, "after the fatal halt");
   endtask
 
+  // DFI update handshakes seen, and cycles with a command on the bus while one holds it.
+  int unsigned n_ctrlupd;
+  int unsigned n_phyupd;
+  int unsigned n_bus_busy;
+
+  task watch_updates();
+    bit prev_req;
+    bit prev_ack;
+    prev_req = 1'b0;
+    prev_ack = 1'b0;
+    forever begin
+      @(posedge env.ctrl.clk);
+      if ((env.dfi_vif.dfi_ctrlupd_req === 1'b1) && !prev_req) n_ctrlupd++;
+      if ((env.dfi_vif.dfi_phyupd_ack === 1'b1) && !prev_ack) n_phyupd++;
+      if (((env.dfi_vif.dfi_ctrlupd_req === 1'b1) || (env.dfi_vif.dfi_phyupd_ack === 1'b1)) &&
+          ((env.dfi_vif.dfi_cs_n !== '1) || (env.dfi_vif.dfi_rddata_en !== '0) ||
+           (env.dfi_vif.dfi_wrdata_en !== '0))) begin
+        n_bus_busy++;
+      end
+      prev_req = (env.dfi_vif.dfi_ctrlupd_req === 1'b1);
+      prev_ack = (env.dfi_vif.dfi_phyupd_ack === 1'b1);
+    end
+  endtask
+
   virtual task body();
     // Every line of every port's region holds a valid codeword (reads of never-written lines
     // would be uncorrectable and set ecc_ue).
@@ -286,18 +311,34 @@ class ard_test_init extends ard_test_base;
     end
     run_init();
     wr_reg(A_CTRLUPD_INTERVAL, 1500);
-    write_region(32);
     fork
-      random_traffic(40, 1'b1, 50, 7);
       begin
-        wait_cycles(500);
-        env.ddr.request_phyupd(2'd0, 40);
-        wait_cycles(1500);
-        env.ddr.request_phyupd(2'd2, 20);
+        fork
+          watch_updates();
+          begin
+            write_region(32);
+            fork
+              random_traffic(40, 1'b1, 50, 7);
+              begin
+                wait_cycles(500);
+                env.ddr.request_phyupd(2'd0, 40);
+                wait_cycles(1500);
+                env.ddr.request_phyupd(2'd2, 20);
+              end
+            join
+            wait_idle();
+            wr_reg(A_CTRLUPD_INTERVAL, 0);
+            wait_cycles(100);
+          end
+        join_any
+        disable fork;
       end
     join
-    wait_idle();
-    wr_reg(A_CTRLUPD_INTERVAL, 0);
+    $display("init: %0d controller updates, %0d PHY updates under traffic", n_ctrlupd, n_phyupd);
+    if (n_ctrlupd == 0) fail("no controller update under traffic");
+    if (n_phyupd != 2) fail($sformatf("%0d PHY updates acknowledged, expected 2", n_phyupd));
+    if (n_bus_busy != 0)
+      fail($sformatf("%0d cycles with commands or data during an update", n_bus_busy));
     run_faults();
   endtask
 

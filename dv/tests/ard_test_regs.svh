@@ -48,6 +48,9 @@ class ard_test_regs extends ard_test_base;
         // reserved read entries and the write watermarks must fit the queues).
         if (rm.regs[i].name == "SCHED_CTRL") v[27:20] = rm.regs[i].reset[27:20];
         if (rm.regs[i].name == "SCHED_WM") v[14:0] = rm.regs[i].reset[14:0];
+        // init_skip ends the initialization list (done for good, IRQ_INIT_DONE): it keeps its
+        // reset value, so that the interrupt checks below see only IRQ_TEST.
+        if (rm.regs[i].name == "DFI_CTRL") v[3] = rm.regs[i].reset[3];
         strb = (k == 0) ? 4'hf : 4'($urandom_range(1, 15));
         env.apb.write(rm.regs[i].addr, v, e, strb, (k == 2) ? 7 : 1);
         if (e) fail($sformatf("PSLVERR on a write of %s", rm.regs[i].name));

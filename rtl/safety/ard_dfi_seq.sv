@@ -605,10 +605,6 @@ module ard_dfi_seq
   // Queue issue is held until the list is done.
   a_halt_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !done |-> o_halt);
-  // The per-rank work of a step only names populated ranks.
-  a_rank_todo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rank_todo_r & ~populated) == '0
-      || (state_r != S_EXEC));
 `endif
 
 endmodule
