@@ -17,7 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_alert_n
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_lp_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_quiesce_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'cfg'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'reg_wr_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'rq_mnt_scrub_ok'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'mnt_ack'*"
 // The read return path's error address and syndrome go to the error log (not yet built).

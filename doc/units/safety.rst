@@ -126,11 +126,20 @@ Limits of this build
 What was run
 ============
 
-Lint (Verilator -Wall, slang) on both configurations and the unit synthesis of ard_safety
-(``doc/units/synthesis.rst``). ``dv/tests/ard_test_init.svh`` (bring-up through a short list,
-traffic checked by the scoreboard under controller updates and two PHY updates, the fault
-self-test, an induced port watchdog report and a PHY-update timeout) is registered for both
-configurations; its first runs are reported in the README by the integrator. Not covered by any
-test yet: a PHY that drops ``dfi_init_complete`` for the training handoff (the device model keeps
-it high), run-time MRS, RCW, the forward-progress and refresh watchdogs, TMO_CTRLUPD and
-TMO_INIT expiry, the fatal halt.
+* Lint: Verilator -Wall and slang on both configurations, Verible format check of the changed
+  files.
+* Unit synthesis of ard_safety and ard_dfi_seq at server-rdimm (``doc/units/synthesis.rst``):
+  no negative slack at 2500 ps.
+* ``init`` (``dv/tests/ard_test_init.svh``) on both configurations: bring-up through a short
+  list (7 MRS and one ZQCL per rank seen by the device model), scoreboard-checked traffic under
+  controller updates and two PHY updates (handshakes counted, the bus idle while they hold it,
+  no fault source set), the fault self-test with enables and W1C, an induced port watchdog report
+  (port, direction, ID), a PHY-update timeout, an induced forward-progress report and the fatal
+  halt.
+* Every other top-level test of ``dv/tests/top_tests.txt`` on both configurations with the
+  supervisor in place (init_skip set by the common setup).
+
+Not covered by any test yet: a PHY that drops ``dfi_init_complete`` for the training handoff
+(the device model keeps it high), run-time MRS and RCW, the refresh watchdog (it fires without
+the refresh manager, but no test checks it), TMO_CTRLUPD, TMO_INIT and TMO_PHYUPD_RESP expiry,
+write-side port watchdog reports, PREA before a PHY update (UPD_CTRL[3:0]).
