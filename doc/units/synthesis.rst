@@ -231,7 +231,13 @@ worst setup slack 1120.1 ps (input to output, 11 levels, ``i_ureg_addr[11]`` ->
 slack 1070.1 ps (input to output, 9 levels, ``i_ureg_addr[3]`` -> ``o_reg_rdata[22]``),
 register to register 1587.5 ps (15 levels, ``ctrlupd_intv_r[5]`` -> ``u_upd.intv_cnt_r[22]``),
 input to register 1273.1 ps (15 levels, ``i_dfi[59]`` -> ``u_upd.drain_ph_r[10]``), register to
-output 1458.1 ps, hold 96.7 ps.
+output 1458.1 ps, hold 96.7 ps. Later commits changed only assertions and one reset constant of
+these units. The port transaction watchdog (``syn/run_unit.sh ard_port_wdog server_rdimm
+5884e77``), one per port: 17,738 cells, 2,118 registers, worst setup slack 1079.2 ps (input to
+register, 23 levels, ``i_tick`` -> ``fire_dir_id[4]``), register to register 1187.6 ps (24
+levels, ``g_dir[0].end_id_r[12]`` -> ``g_dir[0].valid_r[27]``, the ID match and oldest-entry
+pick), register to output 1776.6 ps, hold 102.8 ps; four ports add about 71,000 cells, most of
+it the 96 ID compares per port and the entry storage.
 
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
