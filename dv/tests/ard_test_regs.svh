@@ -58,6 +58,9 @@ class ard_test_regs extends ard_test_base;
         if (rm.regs[i].name == "DEV_MARK") v = 32'(1) << $urandom_range(0, 4);
         // The patrol scrub stays off: it would read and write back memory the test never wrote.
         if (rm.regs[i].name == "SCRUB_CTRL") v[0] = 1'b0;
+        // init_skip ends the initialization list (done for good, IRQ_INIT_DONE): it keeps its
+        // reset value, so that the interrupt checks below see only IRQ_TEST.
+        if (rm.regs[i].name == "DFI_CTRL") v[3] = rm.regs[i].reset[3];
         strb = (k == 0) ? 4'hf : 4'($urandom_range(1, 15));
         env.apb.write(rm.regs[i].addr, v, e, strb, (k == 2) ? 7 : 1);
         if (e) fail($sformatf("PSLVERR on a write of %s", rm.regs[i].name));
