@@ -30,6 +30,7 @@ package ard_test_pkg;
   `include "ard_test_perf_starve.svh"
   `include "ard_test_perf_idle_lat.svh"
   `include "ard_test_scrub.svh"
+  `include "ard_test_scrub_init.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -119,6 +120,10 @@ package ard_test_pkg;
       end
       "scrub": begin
         ard_test_scrub t = new(env, name, seed);
+        return t;
+      end
+      "scrub_init": begin
+        ard_test_scrub_init t = new(env, name, seed);
         return t;
       end
       default: return null;
