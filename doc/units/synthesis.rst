@@ -240,7 +240,20 @@ Scrub unit and error log, server-rdimm (``syn/run_unit.sh <unit> server_rdimm <c
      - i2o, 12, ``i_ureg_addr[11]`` -> ``o_reg_rdata[8]``
      - 1487.2 (17)
      - 100.1
-SCRUB_SYNTH_ROWS
+   * - ard_scrub (``e87b973``)
+     - 21,110
+     - 3,287
+     - 1123.5
+     - i2o, 8, ``i_ureg_addr[8]`` -> ``o_reg_rdata[0]``
+     - 1263.2 (23)
+     - 99.3
+
+Other groups: ard_errlog input to register 1209.0 ps (15 levels, ``i_ce_threshold[2]`` ->
+``u_dev.mark_req_dev_r[0]``), register to output 1394.3 ps; ard_scrub input to register
+1310.8 ps (17 levels, ``i_snoop_addr[3]`` -> ``wb_drop_r[14]``), register to output 1349.4 ps
+(14 levels, ``u_wb.rdy_r[0]`` -> ``o_mw_par[56]``, the write-back line multiplexer and its byte
+parity). ard_scrub's register-to-register worst is the interval compare into the read
+credits (``interval_r`` -> ``u_rate.cred_r``).
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
 synchronizer: 179.6 ps against 2000) and ard_regs (bundle toggles: 132.8 ps against 2500).
