@@ -220,4 +220,4 @@ Not yet built or weak
   scrub ordering is the scrub unit's: a write-back is dropped on any same-line write).
 * The maintenance-write port was added after the scratch benches ran; it is exercised by the
   top-level scrub test only.
-* Not synthesized; the timing above is an estimate.
+* Synthesis figures: doc/units/synthesis.rst.

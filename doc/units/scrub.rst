@@ -168,12 +168,12 @@ by INJ_CTRL (once), then one patrol pass, which must count one CE line and one w
 a CE of a scrub read at the line, and leave a clean codeword of the written data (checked
 directly and by the end-of-test storage check). Test ``scrub_init``
 (dv/tests/ard_test_scrub_init.svh) runs the first two steps alone. Results at the time of
-writing: ``scrub_init`` passes in automotive-x8 (server-rdimm below); in ``scrub`` the marking
+writing: ``scrub_init`` passes in both configurations; in ``scrub`` the marking
 and initialization steps pass in both configurations and the patrol step fails, because the
 read return path does not yet report scrub lines or correct data and the C++ model's decoder
 classifies every nonzero syndrome as UE (dv/tests/known_issues.txt). With the scrub unit in,
-regs, smoke, rand_mix, wr_fault, rd_fault, backpressure, par_err and wr_crc pass in
-automotive-x8 (server-rdimm below). Not run: the demand-scrub race of the test plan's corner
+regs, smoke, rand_mix (seed 1), wr_fault, rd_fault, backpressure, par_err and wr_crc pass in
+both configurations, and ``make elab`` is clean in both. Not run: the demand-scrub race of the test plan's corner
 cases (it needs the decoder), pass-time mode, the port-parity injection and the address match
 and skip count on their own, and the write-back drop paths, which only the assertions cover
 so far.

@@ -221,7 +221,8 @@ in that tree, so the read return path is missing from these figures. The port do
 top-level buses were checked there: bits of port 1 of ``i_awaddr``, ``i_wdata``, ``o_rlast``
 time against aclk_1, those of port 0 against aclk_0, APB against pclk, DFI against clk.
 
-Scrub unit and error log, server-rdimm (``syn/run_unit.sh <unit> server_rdimm <commit>``):
+Scrub unit, error log and arbiter, server-rdimm (``syn/run_unit.sh <unit> server_rdimm
+<commit>``):
 
 .. list-table::
    :header-rows: 1
@@ -247,6 +248,19 @@ Scrub unit and error log, server-rdimm (``syn/run_unit.sh <unit> server_rdimm <c
      - i2o, 8, ``i_ureg_addr[8]`` -> ``o_reg_rdata[0]``
      - 1263.2 (23)
      - 99.3
+
+   * - ard_arb (``e85880e``)
+     - 23,606
+     - 3,129
+     - 559.1
+     - i2o, 21, ``i_rd_qos[8]`` -> ``o_wr_ready[2]``
+     - 1163.8 (26)
+     - 98.7
+
+ard_arb with the maintenance-write port: the worst path is the port grant as before (579.5 ps
+without the port, tree ``a2613db``); input to register 764.6 ps (26 levels, into the credit
+counters), register to output 963.0 ps. The write-path and port injection changes of
+``b27000a`` (an address compare and 16-bit skip counters) were not synthesized.
 
 Other groups: ard_errlog input to register 1209.0 ps (15 levels, ``i_ce_threshold[2]`` ->
 ``u_dev.mark_req_dev_r[0]``), register to output 1394.3 ps; ard_scrub input to register
