@@ -239,7 +239,8 @@ levels, ``g_dir[0].end_id_r[12]`` -> ``g_dir[0].valid_r[27]``, the ID match and 
 pick), register to output 1776.6 ps, hold 102.8 ps; four ports add about 71,000 cells, most of
 it the 96 ID compares per port and the entry storage.
 
-Scrub unit and error log, server-rdimm (``syn/run_unit.sh <unit> server_rdimm <commit>``):
+Scrub unit, error log and arbiter, server-rdimm (``syn/run_unit.sh <unit> server_rdimm
+<commit>``):
 
 .. list-table::
    :header-rows: 1
@@ -258,7 +259,33 @@ Scrub unit and error log, server-rdimm (``syn/run_unit.sh <unit> server_rdimm <c
      - i2o, 12, ``i_ureg_addr[11]`` -> ``o_reg_rdata[8]``
      - 1487.2 (17)
      - 100.1
-SCRUB_SYNTH_ROWS
+   * - ard_scrub (``e87b973``)
+     - 21,110
+     - 3,287
+     - 1123.5
+     - i2o, 8, ``i_ureg_addr[8]`` -> ``o_reg_rdata[0]``
+     - 1263.2 (23)
+     - 99.3
+
+   * - ard_arb (``e85880e``)
+     - 23,606
+     - 3,129
+     - 559.1
+     - i2o, 21, ``i_rd_qos[8]`` -> ``o_wr_ready[2]``
+     - 1163.8 (26)
+     - 98.7
+
+ard_arb with the maintenance-write port: the worst path is the port grant as before (579.5 ps
+without the port, tree ``a2613db``); input to register 764.6 ps (26 levels, into the credit
+counters), register to output 963.0 ps. The write-path and port injection changes of
+``b27000a`` (an address compare and 16-bit skip counters) were not synthesized.
+
+Other groups: ard_errlog input to register 1209.0 ps (15 levels, ``i_ce_threshold[2]`` ->
+``u_dev.mark_req_dev_r[0]``), register to output 1394.3 ps; ard_scrub input to register
+1310.8 ps (17 levels, ``i_snoop_addr[3]`` -> ``wb_drop_r[14]``), register to output 1349.4 ps
+(14 levels, ``u_wb.rdy_r[0]`` -> ``o_mw_par[56]``, the write-back line multiplexer and its byte
+parity). ard_scrub's register-to-register worst is the interval compare into the read
+credits (``interval_r`` -> ``u_rate.cred_r``).
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
 synchronizer: 179.6 ps against 2000) and ard_regs (bundle toggles: 132.8 ps against 2500).

@@ -39,6 +39,7 @@ package ard_test_pkg;
   `include "ard_test_ecc_ca_wr.svh"
   `include "ard_test_ecc_poison.svh"
   `include "ard_test_ecc_mark_race.svh"
+  `include "ard_test_scrub_init.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -160,6 +161,10 @@ package ard_test_pkg;
       end
       "ecc_mark_race": begin
         ard_test_ecc_mark_race t = new(env, name, seed);
+        return t;
+      end
+      "scrub_init": begin
+        ard_test_scrub_init t = new(env, name, seed);
         return t;
       end
       default: return null;
