@@ -305,6 +305,7 @@ module ard_ecc_dec
   logic [CFG.CODE_N-1:0][SYM_W-1:0]   ch_xom;
   logic [3:0]                         ch_deg;
   logic                               ch_deg_ok;
+  logic [DEV_IDX_W-1:0]               ch_loc_dev;
   // verilator lint_off UNUSEDSIGNAL
   // (the number of erasures is used by the degree check inside the Chien stage)
   side_t                              ch_side;
@@ -342,6 +343,8 @@ module ard_ecc_dec
     .i_lambda   (bm_lambda_out),
     .i_syndrome (bm_side_out.syn),
     .i_num_eras (bm_side_out.side.num_eras),
+    .i_mark_used(bm_side_out.side.used),
+    .i_mark_dev (bm_side_out.side.dev),
     .i_side     (bm_side_out.side),
     .o_valid    (ch_valid),
     .o_root     (ch_root),
@@ -349,6 +352,7 @@ module ard_ecc_dec
     .o_xom      (ch_xom),
     .o_deg      (ch_deg),
     .o_deg_ok   (ch_deg_ok),
+    .o_loc_dev  (ch_loc_dev),
     .o_side     (ch_side)
   );
 
@@ -360,6 +364,7 @@ module ard_ecc_dec
     .i_xom        (ch_xom),
     .i_deg        (ch_deg),
     .i_deg_ok     (ch_deg_ok),
+    .i_loc_dev    (ch_loc_dev),
     .i_mark_used  (ch_side.used),
     .i_mark_dev   (ch_side.dev),
     .o_class      (fo_class),

@@ -6,7 +6,9 @@
 // Lambda_even(X^-1) = Lambda_odd(X^-1), and X^-1 Omega(X^-1); all CODE_N positions in parallel,
 // each term a constant multiplier (one XOR tree per output bit, about 36 inputs, 6 levels).
 // The error value (Forney, first root alpha^1) is X^-1 Omega(X^-1) / Lambda_odd(X^-1), since
-// Lambda'(X^-1) = X Lambda_odd(X^-1); the division is done by the next stage.
+// Lambda'(X^-1) = X Lambda_odd(X^-1); the division is done by the next stage, at the positions
+// of the device of the located roots outside the marked devices (o_loc_dev, found here from the
+// roots: OR per device and a priority select, about 7 levels after the root test).
 // Latency: two cycles (registered stages). No backpressure: a new line may enter every cycle.
 module ard_ecc_dec_chien
   import ard_pkg::*;
@@ -22,6 +24,8 @@ module ard_ecc_dec_chien
   input  loc_poly_t                          i_lambda,
   input  syn_poly_t                          i_syndrome,
   input  logic [3:0]                         i_num_eras,  // f: erasure positions (0, 4 or 8)
+  input  logic [MAX_MARKS-1:0]               i_mark_used, // marks applied (erasure positions)
+  input  logic [MAX_MARKS-1:0][DEV_IDX_W-1:0] i_mark_dev,
   input  logic [SIDE_W-1:0]                  i_side,
   // Evaluations, two cycles later
   output logic                               o_valid,
@@ -30,6 +34,7 @@ module ard_ecc_dec_chien
   output logic [CFG.CODE_N-1:0][SYM_W-1:0]   o_xom,       // alpha^-p Omega(alpha^-p)
   output logic [3:0]                         o_deg,       // degree of Lambda
   output logic                               o_deg_ok,    // degree within the capacity
+  output logic [DEV_IDX_W-1:0]               o_loc_dev,   // highest device with a located root
   output logic [SIDE_W-1:0]                  o_side
 );
 
@@ -80,6 +85,8 @@ module ard_ecc_dec_chien
       s1_deg_r    <= deg_nxt;
       s1_deg_ok_r <= deg_ok_nxt;
       s1_side_r   <= i_side;
+      s1_mark_used_r <= i_mark_used;
+      s1_mark_dev_r  <= i_mark_dev;
     end
   end
 
@@ -95,6 +102,10 @@ module ard_ecc_dec_chien
   logic [N-1:0][SYM_W-1:0]     s2_xom_r;
   logic [3:0]                  s2_deg_r;
   logic                        s2_deg_ok_r;
+  logic [DEV_IDX_W-1:0]        s2_loc_dev_r;
+  logic [DEV_IDX_W-1:0]        loc_dev_nxt;
+  logic [MAX_MARKS-1:0]                s1_mark_used_r;
+  logic [MAX_MARKS-1:0][DEV_IDX_W-1:0] s1_mark_dev_r;
   logic [SIDE_W-1:0]           s2_side_r;
 
   for (genvar p = 0; p < N; p++) begin : g_pos
@@ -122,8 +133,25 @@ module ard_ecc_dec_chien
     end
   end
 
+  // Device of the located roots (roots outside the marked devices); address positions and
+  // marked devices excluded. With roots in several devices the class is UE and the choice
+  // does not matter.
+  always_comb begin
+    int unsigned d;
+    loc_dev_nxt = '0;
+    for (int p = 0; p < N; p++) begin
+      d = dev_of_pos(CFG.NUM_DQ, CFG.DEV_W, p);
+      if (root_nxt[p] && (d < CFG.NUM_DEV)
+          && !(s1_mark_used_r[0] && (int'(s1_mark_dev_r[0]) == d))
+          && !(s1_mark_used_r[1] && (int'(s1_mark_dev_r[1]) == d))) begin
+        loc_dev_nxt = DEV_IDX_W'(d);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
+      s2_loc_dev_r <= loc_dev_nxt;
       s2_root_r    <= root_nxt;
       s2_lam_odd_r <= lam_odd_nxt;
       s2_xom_r     <= xom_nxt;
@@ -150,6 +178,7 @@ module ard_ecc_dec_chien
   assign o_xom     = s2_xom_r;
   assign o_deg     = s2_deg_r;
   assign o_deg_ok  = s2_deg_ok_r;
+  assign o_loc_dev = s2_loc_dev_r;
   assign o_side    = s2_side_r;
 
 `ifndef SYNTHESIS

@@ -1,8 +1,10 @@
 // ard_ecc_dec_fo: error values (Forney) and classification of one decoded line.
-// Function: combinational, from the registered Chien stage. At every data and address position
-// the value X^-1 Omega(X^-1) / Lambda_odd(X^-1) (inverse by a 256-entry table, one general
-// multiply); a located value is nonzero exactly when X^-1 Omega(X^-1) is (at a simple root
-// Lambda_odd is nonzero). Classification of the specification's correction policy:
+// Function: combinational, from the registered Chien stage. Values X^-1 Omega(X^-1) /
+// Lambda_odd(X^-1) (inverse by a 256-entry table, one general multiply) are computed only where
+// a correction can be delivered or an address reconstructed: the positions of the located
+// device and of each marked device (selected by device index) and the four address positions,
+// 16 dividers at x4 and 20 at x8. Whether a located value is zero needs no division: at a
+// simple root Lambda_odd is nonzero, so the value is zero exactly when X^-1 Omega(X^-1) is. Classification of the specification's correction policy:
 //   UE:     degree beyond the capacity, roots at positions 0..CODE_N-1 fewer than the degree,
 //           or a zero value at a located position outside the erasures;
 //   POISON: the located errors are exactly the four address positions, all values 0xFF, and no
@@ -26,6 +28,7 @@ module ard_ecc_dec_fo
   input  logic [CFG.CODE_N-1:0][SYM_W-1:0]     i_xom,
   input  logic [3:0]                           i_deg,
   input  logic                                 i_deg_ok,
+  input  logic [DEV_IDX_W-1:0]                 i_loc_dev,     // device of the located roots
   // Marks applied to this line
   input  logic [MAX_MARKS-1:0]                 i_mark_used,
   input  logic [MAX_MARKS-1:0][DEV_IDX_W-1:0]  i_mark_dev,
@@ -42,6 +45,8 @@ module ard_ecc_dec_fo
   localparam int unsigned NUM_DEV = CFG.NUM_DEV;
   localparam int unsigned ADDR_POS0 = NUM_CHECK_SYM + NUM_DQ;
   localparam inv_table_t INV = gf_inv_table();
+  localparam int unsigned DEV_W = CFG.DEV_W;
+  localparam int unsigned NUM_SLOTS = (DEV_W == 4) ? 3 : 2;  // located device, marks
 
   typedef logic [N-1:0] pos_mask_t;
   typedef logic [DEV_IDX_W-1:0] dev_idx_t;
@@ -67,7 +72,21 @@ module ard_ecc_dec_fo
     return m;
   endfunction
 
+  // Position of symbol w of device d.
+  typedef logic [CODE_POS_W-1:0] pos_idx_t;
+  typedef pos_idx_t [NUM_DEV-1:0][DEV_W-1:0] dev_pos_t;
+  function automatic dev_pos_t dev_positions();
+    dev_pos_t t;
+    for (int unsigned d = 0; d < NUM_DEV; d++) begin
+      for (int unsigned w = 0; w < DEV_W; w++) begin
+        t[d][w] = CODE_POS_W'(pos_of_pin(NUM_DQ, d * DEV_W + w));
+      end
+    end
+    return t;
+  endfunction
+
   localparam pos_dev_t POS_DEV = pos_devs();
+  localparam dev_pos_t DEV_POS = dev_positions();
   localparam dev_masks_t DEV_MASK = dev_masks();
   localparam pos_mask_t ADDR_MASK = pos_mask_t'({NUM_ADDR_SYM{1'b1}}) << ADDR_POS0;
 
@@ -79,18 +98,47 @@ module ard_ecc_dec_fo
   pos_mask_t               val_nz;     // nonzero value where located
   pos_mask_t               located;    // E: roots outside the erasures
   pos_mask_t               corr_mask;  // roots with a nonzero value
-  logic [N-1:0][SYM_W-1:0] val;
+  logic [NUM_SLOTS-1:0][DEV_IDX_W-1:0]        slot_dev;
+  logic [NUM_SLOTS-1:0]                       slot_on;
+  logic [NUM_SLOTS-1:0][DEV_W-1:0][SYM_W-1:0] slot_val;
+  logic [NUM_ADDR_SYM-1:0][SYM_W-1:0]         addr_val;
 
   always_comb begin
     for (int p = 0; p < N; p++) begin
       eras0[p]  = i_mark_used[0] && (POS_DEV[p] == i_mark_dev[0]);
       eras[p]   = eras0[p] || (i_mark_used[1] && (POS_DEV[p] == i_mark_dev[1]));
       val_nz[p] = i_xom[p] != '0;
-      // values are used at data and address positions only (check symbols need no change)
-      val[p]    = (p >= NUM_CHECK_SYM) ? gf_mul(i_xom[p], INV[i_lam_odd[p]]) : '0;
     end
     located   = i_root & ~eras;
     corr_mask = i_root & val_nz;
+  end
+
+  // Values of the device slots (device select, table, multiply) and of the address positions.
+  always_comb begin
+    sym_t num;
+    sym_t den;
+    slot_dev[0] = i_loc_dev;
+    slot_on[0]  = 1'b1;
+    for (int k = 1; k < NUM_SLOTS; k++) begin
+      slot_dev[k] = i_mark_dev[k-1];
+      slot_on[k]  = i_mark_used[k-1];
+    end
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      for (int w = 0; w < DEV_W; w++) begin
+        num = '0;
+        den = '0;
+        for (int d = 0; d < NUM_DEV; d++) begin
+          if (int'(slot_dev[k]) == d) begin
+            num = i_xom[DEV_POS[d][w]];
+            den = i_lam_odd[DEV_POS[d][w]];
+          end
+        end
+        slot_val[k][w] = gf_mul(num, INV[den]);
+      end
+    end
+    for (int a = 0; a < NUM_ADDR_SYM; a++) begin
+      addr_val[a] = gf_mul(i_xom[ADDR_POS0+a], INV[i_lam_odd[ADDR_POS0+a]]);
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -102,7 +150,6 @@ module ard_ecc_dec_fo
   logic               poison;
   logic               one_dev;
   logic               addr_ff;
-  dev_idx_t           loc_dev;
 
   always_comb begin
     for (int d = 0; d < NUM_DEV; d++) begin
@@ -112,16 +159,10 @@ module ard_ecc_dec_fo
     fail     = !i_deg_ok || ($countones(i_root) != int'(i_deg)) || ((located & ~val_nz) != '0);
     addr_ff  = 1'b1;
     for (int a = 0; a < NUM_ADDR_SYM; a++) begin
-      addr_ff &= val[ADDR_POS0+a] == 8'hff;
+      addr_ff &= addr_val[a] == 8'hff;
     end
     poison  = (located == ADDR_MASK) && addr_ff && ((corr_mask & ~ADDR_MASK) == '0);
     one_dev = ((dev_has & (dev_has - 1'b1)) == '0) && ((located != '0) || (i_mark_used != '0));
-    loc_dev = '0;
-    for (int d = 0; d < NUM_DEV; d++) begin
-      if (dev_has[d]) begin
-        loc_dev = dev_idx_t'(d);
-      end
-    end
   end
 
   always_comb begin
@@ -141,16 +182,32 @@ module ard_ecc_dec_fo
   // ---------------------------------------------------------------------------------------------
   // Corrections and report fields
   // ---------------------------------------------------------------------------------------------
+  // Data corrections: the value of the slot whose device holds the position (located device
+  // first, then the marks), at the roots, for CE only.
+  logic [NUM_DQ-1:0][SYM_W-1:0] dq_val;
+
+  always_comb begin
+    int unsigned p;
+    for (int dq = 0; dq < NUM_DQ; dq++) begin
+      p          = pos_data(dq);
+      dq_val[dq] = '0;
+      for (int k = NUM_SLOTS - 1; k >= 0; k--) begin
+        if (slot_on[k] && (POS_DEV[p] == slot_dev[k])) begin
+          dq_val[dq] = slot_val[k][dq%DEV_W];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int beat = 0; beat < BURST_BEATS; beat++) begin
       for (int dq = 0; dq < NUM_DQ; dq++) begin
-        o_corr[beat*NUM_DQ+dq] = (o_class == ERR_CE) && i_root[pos_data(dq)] &&
-            val[pos_data(dq)][beat];
+        o_corr[beat*NUM_DQ+dq] = (o_class == ERR_CE) && i_root[pos_data(dq)] && dq_val[dq][beat];
       end
     end
     for (int a = 0; a < NUM_ADDR_SYM; a++) begin
       o_addr_delta[a*SYM_W+:SYM_W] = ((o_class == ERR_ADDR) || (o_class == ERR_POISON))
-          && i_root[ADDR_POS0+a] ? val[ADDR_POS0+a] : '0;
+          && i_root[ADDR_POS0+a] ? addr_val[a] : '0;
     end
     o_err_pos = '0;
     if (o_class != ERR_UE) begin
@@ -165,7 +222,7 @@ module ard_ecc_dec_fo
     o_err_dev = '0;
     if (o_class == ERR_CE) begin
       if (located != '0) begin
-        o_err_dev = loc_dev;
+        o_err_dev = i_loc_dev;
       end else if (i_mark_used[0] && (((corr_mask & eras0) != '0) || !i_mark_used[1])) begin
         o_err_dev = i_mark_dev[0];
       end else begin
