@@ -132,11 +132,16 @@ C1    Omega = Lambda S mod x^8 (36 general multiplies), degree of Lambda (highes
       coefficient) and the capacity check deg <= 4 + f/2 (2e + f <= 8).
 C2    at every position p = 0..CODE_N-1 (76 or 44, all in parallel): Lambda_odd(alpha^-p),
       the root test Lambda_even = Lambda_odd, and alpha^-p Omega(alpha^-p); each term a
-      constant multiplier, one XOR tree per output bit.
+      constant multiplier, one XOR tree per output bit. Beside it, the located device: the
+      highest device with a root outside the marked devices.
 FO    values e_p = alpha^-p Omega(alpha^-p) / Lambda_odd(alpha^-p) (Forney with first root
-      alpha^1, since Lambda'(X^-1) = X Lambda_odd(X^-1)) at data and address positions: inverse
-      by a 256-entry table and one general multiply per position; root count, position sets,
-      class, corrections; written into the entry at the end of the cycle.
+      alpha^1, since Lambda'(X^-1) = X Lambda_odd(X^-1)), computed only where they are
+      delivered: the positions of the located device and of each marked device (selected by
+      device index) and the four address positions, each by a 256-entry inverse table and one
+      general multiply (16 dividers at x4, 20 at x8). A located value is zero exactly when
+      alpha^-p Omega(alpha^-p) is (Lambda_odd is nonzero at a simple root), so the zero test
+      needs no division. Root count, position sets, class, corrections; written into the entry
+      at the end of the cycle.
 ====  ========================================================================================
 
 The key equation uses the reformulated inversionless Berlekamp-Massey recursion, where the
@@ -167,8 +172,9 @@ BM     load select (2) + two iterations, each multiply (7) + add (1) + select (1
 C1     Omega: multiply (7) + tree (3); degree priority and compare in parallel        ~10
 C2     buffering of the coefficients to 76 positions (4) + constant-multiply trees
        over 72 or 64 bits (6) + root comparison (4)                                   ~14
-FO     inverse table (~8) + multiply (7) + zero test (3) + class (5) + entry write
-       select (2); the 76-bit root count beside it (~18)                              ~25
+FO     device select (5) + inverse table (~8) + multiply (7) + per-position slot select
+       (3) + entry write (2); class: address values (15) + 0xFF test (3) + class (5);
+       the 76-bit root count beside it (~18)                                          ~25
 out    FIFO head select (3:1 of 8 entries) or bypass; clean test of the syndromes (3)  ~8
 =====  ===========================================================================  ========
 
@@ -246,8 +252,10 @@ Decisions where the specification was silent
 
 * The line FIFO holds 8 lines (flops, about 6,000 bits with the read return path's tag), the
   depth that lets the erasure path run at one line per cycle with its 6-cycle latency.
-* Values are computed at the data and address positions only; check-symbol positions need only
-  the zero test of the evaluator.
+* Values are computed only at the positions whose correction can be delivered (a CE line has
+  its located errors in one device besides the marked ones) and at the address positions;
+  every other position needs only the zero test of the evaluator. This cuts the inverse tables
+  from one per data position (68 at server-rdimm) to 16.
 * The root count is compared with the actual degree of Lambda (highest nonzero coefficient).
 * Without marks, a line with nonzero syndromes and no located error is ERR_UE.
 
