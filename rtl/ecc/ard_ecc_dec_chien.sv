@@ -63,6 +63,8 @@ module ard_ecc_dec_chien
   logic [3:0]        s1_deg_r;
   logic              s1_deg_ok_r;
   logic [SIDE_W-1:0] s1_side_r;
+  logic [MAX_MARKS-1:0]                s1_mark_used_r;
+  logic [MAX_MARKS-1:0][DEV_IDX_W-1:0] s1_mark_dev_r;
   syn_poly_t         om_nxt;
   logic [3:0]        deg_nxt;
   logic              deg_ok_nxt;
@@ -104,8 +106,6 @@ module ard_ecc_dec_chien
   logic                        s2_deg_ok_r;
   logic [DEV_IDX_W-1:0]        s2_loc_dev_r;
   logic [DEV_IDX_W-1:0]        loc_dev_nxt;
-  logic [MAX_MARKS-1:0]                s1_mark_used_r;
-  logic [MAX_MARKS-1:0][DEV_IDX_W-1:0] s1_mark_dev_r;
   logic [SIDE_W-1:0]           s2_side_r;
 
   for (genvar p = 0; p < N; p++) begin : g_pos
