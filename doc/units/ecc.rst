@@ -178,7 +178,8 @@ FO     device select (5) + inverse table (~8) + multiply (7) + per-position slot
 out    FIFO head select (3:1 of 8 entries) or bypass; clean test of the syndromes (3)  ~8
 =====  ===========================================================================  ========
 
-The measured figures of the unit synthesis are in doc/units/synthesis.rst.
+These are estimates: the unit synthesis of the decoder (doc/units/synthesis.rst) had not
+produced timing figures when this page was written.
 
 Latency and throughput
 ----------------------

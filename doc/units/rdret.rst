@@ -174,7 +174,15 @@ valids and address-parity mismatches; forwarded lines with random timing. The be
 lines with its own LFSR RS encoder and checks every reorder-buffer write, RMW line, retry,
 retire, credit and valid-error event. All checks pass.
 
-Top level: with the working tree of the whole team at the time of writing, the automotive-x8
+Top level with the decoder (both configurations): rd_fault, smoke (seeds 1, 2), rand_mix
+(seeds 1, 7), wr_fault, reset, backpressure, par_err and, at server-rdimm, perf_idle_lat
+pass. In rd_fault at server-rdimm every injected data fault (a whole device, one pin, two pins
+of one device) is corrected: 519 faulted reads, no error response. At automotive-x8 the
+whole-device faults (8 symbols, no mark) exceed the 4-symbol capacity and are answered SLVERR
+after their retries (376 of 792 beats), the pin faults are corrected. The decoder's own scratch
+bench is described in doc/units/ecc.rst.
+
+Earlier, without the decoder: with the working tree of the whole team at the time of writing, the automotive-x8
 top-level tests smoke, regs, clocks, decerr, par_err, rd_fault and wr_fault passed; bursts,
 backpressure, rand_mix, reset and wr_crc failed with the end-of-test storage check finding a
 few lines whose stored codeword holds an older value of some bytes (write escapes). The cause

@@ -221,6 +221,19 @@ in that tree, so the read return path is missing from these figures. The port do
 top-level buses were checked there: bits of port 1 of ``i_awaddr``, ``i_wdata``, ``o_rlast``
 time against aclk_1, those of port 0 against aclk_0, APB against pclk, DFI against clk.
 
+ard_ecc_dec (correcting decoder) at server-rdimm: not measured yet. Command::
+
+    ARD_TIMEOUT=3600 syn/run_unit.sh ard_ecc_dec server_rdimm 84e881c
+
+(the default time limit of 1200 s stopped an earlier run of the decoder in Yosys' coarse
+optimization passes). At the time of writing this run had passed elaboration and the Yosys
+passes (about 20 minutes, on a loaded machine) and had been in ABC's technology mapping for
+more than 25 minutes; no cell count, slack or level figure exists yet. Before mapping, Yosys
+reports about 11,300 word-level cells for the decoder (``proc; flatten; opt -fast; stat`` on
+the committed tree), among them 18 table selects ($bmux), 16 of which are the 256-entry inverse
+tables (an earlier version with one table per data position had 70 table selects). The per-stage level estimates are in doc/units/ecc.rst; they are estimates, not
+measurements.
+
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
 synchronizer: 179.6 ps against 2000) and ard_regs (bundle toggles: 132.8 ps against 2500).
@@ -254,6 +267,8 @@ Not yet done
   ``a2613db``, stopped after 20 minutes) and once with ``SYNTH_HIERARCHICAL=1`` (tree
   ``431bebe``, stopped after 50 minutes); both times ABC was still mapping the module's own
   logic.
-* ard_rdret was not synthesized: it is a port list without logic in the measured commits.
+* ard_rdret was not synthesized: it is a port list without logic in the measured commits; with
+  the decoder inside it, it has not been synthesized either.
+* ard_ecc_dec: see above (run not finished).
 * automotive-x8 units other than ard_sched were not synthesized one by one (only inside the
   top level).
