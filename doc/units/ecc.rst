@@ -178,8 +178,9 @@ FO     device select (5) + inverse table (~8) + multiply (7) + per-position slot
 out    FIFO head select (3:1 of 8 entries) or bypass; clean test of the syndromes (3)  ~8
 =====  ===========================================================================  ========
 
-These are estimates: the unit synthesis of the decoder (doc/units/synthesis.rst) had not
-produced timing figures when this page was written.
+These are estimates. Measured (doc/units/synthesis.rst, server-rdimm, before placement): no
+negative slack at 2500 ps; worst register-to-register path 1144.7 ps of slack (27 levels, C2 to
+the line FIFO through FO), worst input path 1117.4 ps (E0); 106,132 cells, 7,883 registers.
 
 Latency and throughput
 ----------------------

@@ -221,18 +221,22 @@ in that tree, so the read return path is missing from these figures. The port do
 top-level buses were checked there: bits of port 1 of ``i_awaddr``, ``i_wdata``, ``o_rlast``
 time against aclk_1, those of port 0 against aclk_0, APB against pclk, DFI against clk.
 
-ard_ecc_dec (correcting decoder) at server-rdimm: not measured yet. Command::
+ard_ecc_dec (correcting decoder) at server-rdimm, commit ``84e881c`` (logic identical to the
+committed decoder; a later commit only moves two declarations). Command::
 
     ARD_TIMEOUT=3600 syn/run_unit.sh ard_ecc_dec server_rdimm 84e881c
 
-(the default time limit of 1200 s stopped an earlier run of the decoder in Yosys' coarse
-optimization passes). At the time of writing this run had passed elaboration and the Yosys
-passes (about 20 minutes, on a loaded machine) and had been in ABC's technology mapping for
-more than 25 minutes; no cell count, slack or level figure exists yet. Before mapping, Yosys
-reports about 11,300 word-level cells for the decoder (``proc; flatten; opt -fast; stat`` on
-the committed tree), among them 18 table selects ($bmux), 16 of which are the 256-entry inverse
-tables (an earlier version with one table per data position had 70 table selects). The per-stage level estimates are in doc/units/ecc.rst; they are estimates, not
-measurements.
+(the default time limit of 1200 s stopped an earlier run in Yosys' optimization passes; this
+run took about 50 minutes on a loaded machine, most of it in ABC). 106,132 cells, 7,883
+registers (the 8-entry line FIFO is about 6,000 of them), worst setup slack 1117.4 ps (input to
+register, 18 levels, ``i_mark[1]`` -> ``e0_gamma_r[48]``: the erasure locator of stage E0),
+register to register 1144.7 ps (27 levels, ``u_chien.o_root[2]`` -> ``lf_r[1226]``: root,
+device select, inverse table, multiply and correction into a line-FIFO entry, stage FO),
+register to output 1410.6 ps (11 levels, ``rptr_r[1]`` -> ``o_data[453]``), input to output
+1174.1 ps (6 levels, ``i_syndrome[5]`` -> ``o_valid``: the clean bypass), hold 100.1 ps.
+Before mapping, Yosys reports about 11,300 word-level cells (``proc; flatten; opt -fast; stat``
+on the committed tree), among them 16 inverse tables (an earlier version with one table per
+data position had 68).
 
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
@@ -269,6 +273,5 @@ Not yet done
   logic.
 * ard_rdret was not synthesized: it is a port list without logic in the measured commits; with
   the decoder inside it, it has not been synthesized either.
-* ard_ecc_dec: see above (run not finished).
 * automotive-x8 units other than ard_sched were not synthesized one by one (only inside the
   top level).
