@@ -286,6 +286,23 @@ Other groups: ard_errlog input to register 1209.0 ps (15 levels, ``i_ce_threshol
 (14 levels, ``u_wb.rdy_r[0]`` -> ``o_mw_par[56]``, the write-back line multiplexer and its byte
 parity). ard_scrub's register-to-register worst is the interval compare into the read
 credits (``interval_r`` -> ``u_rate.cred_r``).
+ard_ecc_dec (correcting decoder) at server-rdimm, commit ``84e881c`` (logic identical to the
+committed decoder; a later commit only moves two declarations). Command::
+
+    ARD_TIMEOUT=3600 syn/run_unit.sh ard_ecc_dec server_rdimm 84e881c
+
+(the default time limit of 1200 s stopped an earlier run in Yosys' optimization passes; this
+run took about 50 minutes on a loaded machine, most of it in ABC). 106,132 cells, 7,883
+registers (the 8-entry line FIFO is about 6,000 of them), worst setup slack 1117.4 ps (input to
+register, 18 levels, ``i_mark[1]`` -> ``e0_gamma_r[48]``: the erasure locator of stage E0),
+register to register 1144.7 ps (27 levels, ``u_chien.o_root[2]`` -> ``lf_r[1226]``: root,
+device select, inverse table, multiply and correction into a line-FIFO entry, stage FO),
+register to output 1410.6 ps (11 levels, ``rptr_r[1]`` -> ``o_data[453]``), input to output
+1174.1 ps (6 levels, ``i_syndrome[5]`` -> ``o_valid``: the clean bypass), hold 100.1 ps.
+Before mapping, Yosys reports about 11,300 word-level cells (``proc; flatten; opt -fast; stat``
+on the committed tree), among them 16 inverse tables (an earlier version with one table per
+data position had 68).
+
 No unit has a negative setup or hold slack at this stage. The crossing bounds were checked on
 ard_port (AXI FIFO storage to the read table: 1281.7 ps against 2500; gray pointer to its
 synchronizer: 179.6 ps against 2000) and ard_regs (bundle toggles: 132.8 ps against 2500).
@@ -322,5 +339,11 @@ Not yet done
   (``ARD_UNIT``, one configuration and one SDC for all).
 * ard_port and ard_wrpath at server-rdimm with the macros (without the mock) were not yet
   re-synthesized.
+* ard_sched at server-rdimm was not measured: the synthesis did not finish, once flat (tree
+  ``a2613db``, stopped after 20 minutes) and once with ``SYNTH_HIERARCHICAL=1`` (tree
+  ``431bebe``, stopped after 50 minutes); both times ABC was still mapping the module's own
+  logic.
+* ard_rdret was not synthesized: it is a port list without logic in the measured commits; with
+  the decoder inside it, it has not been synthesized either.
 * automotive-x8 units other than ard_sched were not synthesized one by one (only inside the
   top level).
