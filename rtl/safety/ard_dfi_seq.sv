@@ -365,9 +365,9 @@ module ard_dfi_seq
   end
 
   // Operation and argument of the step in execution, wait counter (datapath, enabled at the
-  // fetch and while waiting).
+  // fetch, while waiting and while a skip settles).
   always_ff @(posedge i_clk) begin
-    if ((state_r == S_FETCH) || (state_r == S_EXEC)) begin
+    if ((state_r == S_FETCH) || (state_r == S_EXEC) || (state_r == S_SKIP_SETTLE)) begin
       wait_r <= wait_nxt;
     end
     if (state_r == S_FETCH) begin
