@@ -59,9 +59,29 @@ class ard_ddr4_cfg;
   int unsigned par_alert_pw;     // tPAR_ALERT_PW
   int unsigned crc_alert_lat;    // tCRC_ALERT
   int unsigned crc_alert_pw;     // tCRC_ALERT_PW
-  // PHY handshakes (controller cycles)
+  // PHY handshakes (controller cycles). An acknowledge delay is drawn per request from
+  // [delay, delay_max] (delay_max below delay: the fixed delay); *_missing: never answered.
   int unsigned init_delay;       // dfi_init_start to dfi_init_complete
-  int unsigned upd_ack_delay;    // dfi_ctrlupd_req / dfi_lp_*_req to their acknowledge
+  bit          init_missing;     // dfi_init_complete never rises
+  int unsigned upd_ack_delay;    // default of ctrlupd_ack_delay and lp_ack_delay
+  int          ctrlupd_ack_delay;  // dfi_ctrlupd_req to dfi_ctrlupd_ack (-1: upd_ack_delay)
+  int unsigned ctrlupd_ack_max;
+  bit          ctrlupd_ack_missing;
+  int          lp_ack_delay;     // dfi_lp_ctrl_req / dfi_lp_data_req to dfi_lp_ack (-1: default)
+  int unsigned lp_ack_max;
+  bit          lp_ack_missing;
+  // PHY update requests at random times (phyupd_auto): a request of a type drawn from
+  // phyupd_types (bit per type 0..3) is raised phyupd_gap_min..max cycles after the previous
+  // one ended and held phyupd_hold[type] cycles after dfi_phyupd_ack.
+  bit          phyupd_auto;
+  bit [3:0]    phyupd_types;
+  int unsigned phyupd_gap_min;
+  int unsigned phyupd_gap_max;
+  int unsigned phyupd_hold[4];
+  // DFI update protocol checks: no command or data enable while an update is acknowledged
+  // (dfi_ctrlupd_req with its ack, dfi_phyupd_ack) and dfi_phyupd_ack held until the request
+  // drops.
+  bit          check_dfi_upd;
 
   function new(int unsigned num_ranks, int unsigned num_dq, int unsigned dev_w);
     this.num_ranks = num_ranks;
@@ -111,7 +131,20 @@ class ard_ddr4_cfg;
     crc_alert_lat  = 8;
     crc_alert_pw   = 8;
     init_delay     = 16;
+    init_missing   = 1'b0;
     upd_ack_delay  = 2;
+    ctrlupd_ack_delay = -1;
+    ctrlupd_ack_max = 0;
+    ctrlupd_ack_missing = 1'b0;
+    lp_ack_delay   = -1;
+    lp_ack_max     = 0;
+    lp_ack_missing = 1'b0;
+    phyupd_auto    = 1'b0;
+    phyupd_types   = 4'hf;
+    phyupd_gap_min = 2000;
+    phyupd_gap_max = 8000;
+    foreach (phyupd_hold[i]) phyupd_hold[i] = 16 * (i + 1);
+    check_dfi_upd = 1'b1;
     set_dfi_latencies();
   endfunction
 

@@ -10,8 +10,12 @@
 // value driven at an edge is seen by the controller at the next edge (tphy_rdlat >= 4).
 // Decoding starts at the first idle bus cycle, so outputs before the controller's reset are
 // not decoded; `active` = 0 suspends checking (reset under traffic, with bus_reset()).
-// PHY handshakes: dfi_init_complete rises init_delay cycles after dfi_init_start; ctrlupd and
-// low-power requests are acknowledged after upd_ack_delay cycles; phyupd_req only on request.
+// PHY handshakes: dfi_init_complete rises init_delay cycles after dfi_init_start (or never);
+// ctrlupd and low-power requests are acknowledged after a delay drawn per request (or never);
+// dfi_phyupd_req on request or at random times (phyupd_auto), each type with its hold time;
+// ALERT_n can be held low (force_alert_low). The DFI update and low-power protocol is checked.
+// CA errors (1 pin, 2 pins, all pins, or a mask) are injected on any command kind; every one is
+// recorded in ca_inj_log with what the device did.
 // Results: errors (each printed with "DDR4 MODEL ERROR"), err_count[rule], command and data
 // counters, last_cmd_* fields for coverage; report() prints them.
 class ard_ddr4_model #(
@@ -113,6 +117,18 @@ class ard_ddr4_model #(
   ddr4_cmd_e    last_ca_err_cmd = D4_DES;
   int unsigned  last_ca_err_npins;
   bit           last_ca_err_detected;
+  ca_inj_rec_t  ca_inj_log[$];        // every applied CA error, oldest first (tests may pop)
+  int unsigned  n_ca_inj_by[string];  // applied CA errors by "<command>/<pins>" (pins 1, 2, all)
+  int unsigned  n_ca_inj_det;         // of them caught by CA parity
+  // PHY handshakes (tests of the sequencer and the power manager)
+  int unsigned  n_init_start;         // dfi_init_start rising edges
+  int unsigned  n_ctrlupd;            // controller update requests acknowledged
+  int unsigned  n_lp;                 // low-power requests acknowledged
+  int unsigned  n_phyupd_req;         // PHY update requests raised, per type below
+  int unsigned  n_phyupd_type[4];
+  int unsigned  n_phyupd_done;        // PHY updates acknowledged and completed
+  int unsigned  max_phyupd_ack_lat;   // cycles from dfi_phyupd_req to dfi_phyupd_ack
+  int unsigned  n_alert_forced;       // cycles with ALERT_n held low by force_alert_low
   // Latency measurement: simulation time of the last RD command and of its first valid phase
   realtime      last_rd_cmd_time;
   realtime      last_rd_valid_time;
@@ -137,6 +153,9 @@ class ard_ddr4_model #(
   local int unsigned ca_inj_npins;
   local bit [23:0]   ca_inj_mask;
   local string       ca_inj_cmd;
+  local bit [23:0]   ca_inj_pool;
+  local int          ca_inj_rank;
+  local int unsigned ca_inj_skip;
   local int unsigned rng = 32'h2545_f491;
   local longint      cyc;
   local realtime     t_edge;
@@ -145,12 +164,21 @@ class ard_ddr4_model #(
   local bit          started;
   local int unsigned init_cnt;
   local bit          init_req;
+  local bit          init_start_prev;
   local int unsigned ctrlupd_cnt;
+  local int unsigned ctrlupd_need;
   local int unsigned lp_cnt;
+  local int unsigned lp_need;
+  local bit          lp_ack_r;
   local bit          phyupd_pend;
   local bit [1:0]    phyupd_typ;
   local int unsigned phyupd_hold;
   local bit          phyupd_acked;
+  local longint      phyupd_req_cyc;
+  local longint      phyupd_next;               // cycle of the next automatic request
+  local bit          upd_ack_prev;
+  local bit          alert_forced;
+  local int unsigned alert_force_left;          // cycles still forced (0: until released)
 
   function new(virtual ard_dfi_if #(NUM_RANKS, NUM_PINS) vif, ard_ddr4_cfg cfg);
     this.vif = vif;
@@ -223,6 +251,20 @@ class ard_ddr4_model #(
              rd_data_phases, wr_data_phases, n_alert, n_par_err, n_crc_err);
     $display("DDR4 model: CA errors %0d, device effects %0d, row copies %0d, data faults %0d",
              n_ca_inj, n_inj_effects, n_row_copy, n_data_faults);
+    if (n_ca_inj != 0) begin
+      $display("DDR4 model: CA errors caught by parity %0d; by command/pins:", n_ca_inj_det);
+      if (n_ca_inj_by.first(rule)) begin
+        do $display("DDR4 model:   %s: %0d", rule, n_ca_inj_by[rule]);
+            while (n_ca_inj_by.next(rule));
+      end
+    end
+    if (n_phyupd_req + n_ctrlupd + n_lp + n_init_start + n_alert_forced != 0) begin
+      $display({"DDR4 model: init_start %0d, ctrlupd %0d, lp %0d, phyupd %0d (types %0d/%0d/%0d/",
+                "%0d) done %0d, max ack %0d cycles, ALERT_n forced %0d cycles"}, n_init_start,
+                 n_ctrlupd, n_lp, n_phyupd_req, n_phyupd_type[0], n_phyupd_type[1],
+                 n_phyupd_type[2], n_phyupd_type[3], n_phyupd_done, max_phyupd_ack_lat,
+                 n_alert_forced);
+    end
     if (err_count.first(rule)) begin
       do $display("DDR4 model:   %s: %0d", rule, err_count[rule]); while (err_count.next(rule));
     end
@@ -296,19 +338,99 @@ class ard_ddr4_model #(
   // Injection
   // ---------------------------------------------------------------------------------------------
   // CA pin vector: [17:0] A17..A0, [19:18] BA, [21:20] BG, [22] ACT_n, [23] PAR.
-  function void inject_ca_error(int unsigned n_pins, string cmd, int unsigned count);
-    ca_inj_npins = (n_pins == 0) ? 24 : n_pins;
-    ca_inj_mask  = '0;
-    ca_inj_cmd   = cmd;
-    ca_inj_left  = count;
+  localparam int unsigned CA_PINS = 24;
+  localparam bit [23:0] CA_ALL = 24'hff_ffff;
+
+  // Command filters of the CA error injection: one or more of the names below joined by "|".
+  // Groups: RD (RD, RDA), WR (WR, WRA), PRE (PRE, PREA), ZQ (ZQCS, ZQCL), COL (every column
+  // command), ROW (ACT, PRE, PREA), MNT (REF, MRS, ZQCS, ZQCL, SRE), ANY (every command but
+  // DES). Single kinds: ACT, PRE_BANK, PREA, RD_NOAP, RDA, WR_NOAP, WRA, REF, MRS, ZQCS, ZQCL,
+  // SRE. Errors apply to the command pins with CKE high on both edges, and to SRE (REF with CKE
+  // falling); never to CS_n or CKE.
+  static function bit cmd_matches(ddr4_cmd_e c, string filt);
+    int s;
+    s = 0;
+    for (int i = 0; i <= filt.len(); i++) begin
+      if (i == filt.len() || filt[i] == "|") begin
+        if (cmd_matches_one(c, filt.substr(s, i - 1))) return 1'b1;
+        s = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  static function bit cmd_matches_one(ddr4_cmd_e c, string f);
+    case (f)
+      "ACT":      return c == D4_ACT;
+      "RD":       return c == D4_RD || c == D4_RDA;
+      "WR":       return c == D4_WR || c == D4_WRA;
+      "PRE":      return c == D4_PRE || c == D4_PREA;
+      "ZQ":       return c == D4_ZQCS || c == D4_ZQCL;
+      "COL":      return is_rd(c) || is_wr(c);
+      "ROW":      return c == D4_ACT || c == D4_PRE || c == D4_PREA;
+      "MNT":      return c == D4_REF || c == D4_MRS || c == D4_ZQCS || c == D4_ZQCL || c == D4_SRE;
+      "PRE_BANK": return c == D4_PRE;
+      "PREA":     return c == D4_PREA;
+      "RD_NOAP":  return c == D4_RD;
+      "RDA":      return c == D4_RDA;
+      "WR_NOAP":  return c == D4_WR;
+      "WRA":      return c == D4_WRA;
+      "REF":      return c == D4_REF;
+      "MRS":      return c == D4_MRS;
+      "ZQCS":     return c == D4_ZQCS;
+      "ZQCL":     return c == D4_ZQCL;
+      "SRE":      return c == D4_SRE;
+      "ANY":      return c != D4_DES;
+      default:    return 1'b0;
+    endcase
+  endfunction
+
+  // Pin group of one CA pin for the coverage (test plan, "Cover points"): 0 A0..A9, 1 A10,
+  // 2 A11..A13, 3 A14..A16, 4 A17, 5 BA, 6 BG, 7 ACT_n, 8 PAR.
+  static function int unsigned ca_pin_group(int unsigned pin);
+    if (pin <= 9) return 0;
+    if (pin == 10) return 1;
+    if (pin <= 13) return 2;
+    if (pin <= 16) return 3;
+    if (pin == 17) return 4;
+    if (pin <= 19) return 5;
+    if (pin <= 21) return 6;
+    if (pin == 22) return 7;
+    return 8;
+  endfunction
+
+  // Flips `n_pins` random pins (0 or 24 and above: all pins) of the next `count` commands that
+  // match `cmd`, optionally only on rank `rank` (-1: any) and after letting `skip` matching
+  // commands pass. Random pins are drawn from `pool`. A new call replaces the previous one.
+  function void inject_ca_error(int unsigned n_pins, string cmd, int unsigned count, int rank = -1,
+                                int unsigned skip = 0, bit [23:0] pool = CA_ALL);
+    ca_inj_npins = (n_pins == 0 || n_pins >= CA_PINS) ? CA_PINS : n_pins;
+    if (ca_inj_npins < CA_PINS && $countones(pool) < ca_inj_npins) begin
+      $fatal(1, "DDR4 model: %0d CA pins requested from a pool of %0d", n_pins, $countones(pool));
+    end
+    ca_inj_mask = '0;
+    ca_inj_pool = pool;
+    ca_inj_cmd  = cmd;
+    ca_inj_left = count;
+    ca_inj_rank = rank;
+    ca_inj_skip = skip;
   endfunction
 
   // Directed form: flips exactly the pins of `mask` on the next `count` matching commands.
-  function void inject_ca_error_mask(bit [23:0] mask, string cmd, int unsigned count);
+  function void inject_ca_error_mask(bit [23:0] mask, string cmd, int unsigned count, int rank = -1,
+                                     int unsigned skip = 0);
     ca_inj_npins = $countones(mask);
     ca_inj_mask  = mask;
+    ca_inj_pool  = CA_ALL;
     ca_inj_cmd   = cmd;
     ca_inj_left  = count;
+    ca_inj_rank  = rank;
+    ca_inj_skip  = skip;
+  endfunction
+
+  // Injections still to apply (0 once every requested error has been applied).
+  function int unsigned ca_inj_pending();
+    return ca_inj_left;
   endfunction
 
   function void inject_data_fault(bit is_device, int unsigned index, bit [7:0] pattern, bit on_read,
@@ -327,30 +449,25 @@ class ard_ddr4_model #(
     ca_inj_left = 0;
   endfunction
 
-  local function bit cmd_matches(ddr4_cmd_e c, string filt);
-    case (filt)
-      "ACT":   return c == D4_ACT;
-      "RD":    return c == D4_RD || c == D4_RDA;
-      "WR":    return c == D4_WR || c == D4_WRA;
-      "PRE":   return c == D4_PRE || c == D4_PREA;
-      "ANY":   return c != D4_DES;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  local function bit [23:0] ca_error_mask(ddr4_cmd_e c);
+  // The pins to flip on command c of rank r (sent as `clean` at nCK t), or 0.
+  local function bit [23:0] ca_error_mask(ddr4_cmd_e c, int unsigned r);
     bit [23:0] m;
     int unsigned p;
     m = '0;
     if (ca_inj_left == 0 || !cmd_matches(c, ca_inj_cmd)) return m;
+    if (ca_inj_rank >= 0 && r != ca_inj_rank) return m;
+    if (ca_inj_skip > 0) begin
+      ca_inj_skip--;
+      return m;
+    end
     if (ca_inj_mask != 0) m = ca_inj_mask;
-    else if (ca_inj_npins >= 24) m = '1;
+    else if (ca_inj_npins >= CA_PINS) m = CA_ALL;
     else begin
       while ($countones(
           m
       ) < ca_inj_npins) begin
-        p    = next_rand() % 24;
-        m[p] = 1'b1;
+        p = next_rand() % CA_PINS;
+        if (ca_inj_pool[p]) m[p] = 1'b1;
       end
     end
     ca_inj_left--;
@@ -359,6 +476,31 @@ class ard_ddr4_model #(
     last_ca_err_cmd   = c;
     last_ca_err_npins = $countones(m);
     return m;
+  endfunction
+
+  // Records one applied CA error (first selected rank only).
+  local function void ca_inj_record(int unsigned r, ddr4_cmd_e sent, ddr4_cmd_e seen,
+                                    bit [23:0] clean, bit [23:0] mask, longint t, bit detected,
+                                    bit ignored, bit effect);
+    ca_inj_rec_t x;
+    string       k;
+    x.t        = t;
+    x.at       = t_edge;
+    x.rank     = r;
+    x.sent     = sent;
+    x.seen     = seen;
+    x.clean    = clean;
+    x.mask     = mask;
+    x.npins    = $countones(mask);
+    x.detected = detected;
+    x.ignored  = ignored;
+    x.effect   = effect;
+    if (ca_inj_log.size() < 4096) ca_inj_log.push_back(x);
+    k = $sformatf("%s/%s", cmd_name(sent),
+                  (x.npins >= CA_PINS) ? "all" : $sformatf("%0d", x.npins));
+    if (n_ca_inj_by.exists(k)) n_ca_inj_by[k]++;
+    else n_ca_inj_by[k] = 1;
+    if (detected) n_ca_inj_det++;
   endfunction
 
   // XOR of the data faults of one direction into a burst.
@@ -385,10 +527,29 @@ class ard_ddr4_model #(
   // the update for `hold` cycles and drop the request.
   // ---------------------------------------------------------------------------------------------
   function void request_phyupd(bit [1:0] typ, int unsigned hold);
-    phyupd_pend  = 1'b1;
-    phyupd_typ   = typ;
-    phyupd_hold  = hold;
-    phyupd_acked = 1'b0;
+    phyupd_pend    = 1'b1;
+    phyupd_typ     = typ;
+    phyupd_hold    = hold;
+    phyupd_acked   = 1'b0;
+    phyupd_req_cyc = cyc;
+    n_phyupd_req++;
+    n_phyupd_type[typ]++;
+  endfunction
+
+  // True while a PHY update request is raised (acknowledged or not).
+  function bit phyupd_busy();
+    return phyupd_pend;
+  endfunction
+
+  // ALERT_n held low on every phase for `cycles` controller cycles (0: until release_alert()),
+  // as a stuck alert line for the recovery timeout; the device state is not changed.
+  function void force_alert_low(int unsigned cycles = 0);
+    alert_forced     = 1'b1;
+    alert_force_left = cycles;
+  endfunction
+
+  function void release_alert();
+    alert_forced = 1'b0;
   endfunction
 
   // Drops the data bursts in flight (controller reset under traffic); the DRAM keeps its state.
@@ -421,6 +582,13 @@ class ard_ddr4_model #(
       3'b110:  return ca[10] ? D4_ZQCL : D4_ZQCS;
       default: return D4_NOP;
     endcase
+  endfunction
+
+  // Command name without the enumeration prefix.
+  static function string cmd_name(ddr4_cmd_e c);
+    string n;
+    n = c.name();
+    return n.substr(3, n.len() - 1);
   endfunction
 
   static function bit is_rd(ddr4_cmd_e c);
@@ -597,18 +765,22 @@ class ard_ddr4_model #(
 
   // Executes a command (CS_n low, CKE high) on the device state of rank r and attaches the
   // device's address to the data burst that the controller's command queued.
-  local function void execute(int unsigned r, ddr4_cmd_e sent, bit [23:0] clean, longint t,
-                              bit first_rank);
-    bit [23:0]   mask;
+  // `mask` holds the CA pins flipped by an injected error on this phase (the same for every
+  // selected rank).
+  local function void execute(int unsigned r, ddr4_cmd_e sent, bit [23:0] clean, bit [23:0] mask,
+                              longint t, bit first_rank);
     bit [23:0]   ca;
     ddr4_cmd_e   c;
     int unsigned b;
     bit [31:0]   key;
-    mask = ca_error_mask(sent);
-    ca   = clean ^ mask;
+    bit          eff;
+    ca = clean ^ mask;
     if (t < par_ignore_end[r]) begin
       // Between a CA parity error and the end of its ALERT_n pulse the device ignores commands.
       if (sent != D4_NOP) n_inj_effects++;
+      if (mask != 0 && first_rank) begin
+        ca_inj_record(r, sent, D4_DES, clean, mask, t, 1'b0, 1'b1, sent != D4_NOP);
+      end
       return;
     end
     if (cfg.ca_parity_en && (^ca) != 1'b0) begin
@@ -619,11 +791,16 @@ class ard_ddr4_model #(
       par_ignore_end[r] = t + cfg.pl + cfg.par_alert_on + cfg.par_alert_pw;
       par_close_pend[r] = 1'b1;
       if (mask == 0) n_inj_effects++;
+      if (mask != 0 && first_rank) ca_inj_record(r, sent, D4_DES, clean, mask, t, 1'b1, 1'b0, 1'b1);
       return;
     end
     if (mask != 0) last_ca_err_detected = 1'b0;
-    c = (sent == D4_SRE) ? D4_SRE : decode(ca);
-    if (mask != 0 && (c != sent || ca[21:0] != clean[21:0])) n_inj_effects++;
+    // SRE is REF with CKE falling: a corrupted code makes the device see a power-down entry.
+    if (sent == D4_SRE) c = (decode(ca) == D4_REF) ? D4_SRE : D4_PDE;
+    else c = decode(ca);
+    eff = mask != 0 && (c != sent || ca[21:0] != clean[21:0]);
+    if (eff) n_inj_effects++;
+    if (mask != 0 && first_rank) ca_inj_record(r, sent, c, clean, mask, t, 1'b0, 1'b0, eff);
     b   = ca[21:18];
     key = make_key(r, b, dev_row[r][b], ca[9:0]);
     case (c)
@@ -802,9 +979,13 @@ class ard_ddr4_model #(
     bit          ck;
     bit          pk;
     bit          first;
+    bit          mask_done;
+    bit [23:0]   mask;
     ddr4_cmd_e   c;
-    ca    = ca_pins(p);
-    first = 1'b1;
+    ca        = ca_pins(p);
+    first     = 1'b1;
+    mask_done = 1'b0;
+    mask      = '0;
     if ((vif.dfi_cs_n[p] != '1) && ({vif.dfi_ras_n[p], vif.dfi_cas_n[p], vif.dfi_we_n[p]} !=
                                     vif.dfi_address[p][16:14])) begin
       viol($sformatf("PIN: nCK %0d: RAS_n/CAS_n/WE_n differ from A16..A14", t));
@@ -828,7 +1009,12 @@ class ard_ddr4_model #(
         viol($sformatf("CS: nCK %0d: column command to more than one rank", t));
       end
       check_sent(r, c, ca, t, first);
-      if (cs && ck && c != D4_DES) execute(r, c, ca, t, first);
+      if (cs && (ck || c == D4_SRE) && c != D4_DES) begin
+        // An injected CA error hits the pins once per phase, as every selected rank sees them.
+        if (!mask_done) mask = ca_error_mask(c, r);
+        mask_done = 1'b1;
+        execute(r, c, ca, mask, t, first);
+      end
       if (cs) first = 1'b0;
     end
   endfunction
@@ -855,6 +1041,7 @@ class ard_ddr4_model #(
       return;
     end
     reset_seen = 1'b0;
+    check_dfi_protocol();
     for (int unsigned p = 0; p < 4; p++) begin
       phase_commands(p, tb + p);
       rd_enable(p, tb + p);
@@ -892,35 +1079,128 @@ class ard_ddr4_model #(
       end
     end
     while (alerts.size() > 0 && alerts[0].e <= td) void'(alerts.pop_front());
+    if (alert_forced) begin
+      alert_n = '0;
+      n_alert_forced++;
+      if (alert_force_left != 0) begin
+        alert_force_left--;
+        if (alert_force_left == 0) alert_forced = 1'b0;
+      end
+    end
     vif.dfi_rddata       <= data;
     vif.dfi_rddata_valid <= valid;
     vif.dfi_alert_n      <= alert_n;
   endfunction
 
+  // Acknowledge delay of one request: [lo, hi] (hi below lo: lo).
+  local function int unsigned ack_delay(int lo, int unsigned hi);
+    int unsigned d;
+    d = (lo < 0) ? cfg.upd_ack_delay : int'(lo);
+    if (hi > d) d = d + next_rand() % (hi - d + 1);
+    return d;
+  endfunction
+
   local function void handshakes();
-    // Initialization: dfi_init_complete rises init_delay cycles after dfi_init_start.
-    if (vif.dfi_init_start === 1'b1) init_req = 1'b1;
+    bit upd_req;
+    bit lp_req;
+    // The controller's outputs count from the first idle bus (as the decoding does).
+    if (!started) return;
+    // Initialization: dfi_init_complete falls with each rising dfi_init_start and rises
+    // init_delay cycles later.
+    if (vif.dfi_init_start === 1'b1 && !init_start_prev) begin
+      n_init_start++;
+      init_req = 1'b1;
+      init_cnt = 0;
+    end
+    init_start_prev = vif.dfi_init_start === 1'b1;
     if (init_req && init_cnt < cfg.init_delay) init_cnt++;
-    vif.dfi_init_complete <= init_req && init_cnt >= cfg.init_delay;
-    // Controller update and low-power requests: acknowledged while requested.
-    if (vif.dfi_ctrlupd_req === 1'b1) begin
-      if (ctrlupd_cnt < cfg.upd_ack_delay) ctrlupd_cnt++;
+    vif.dfi_init_complete <= init_req && init_cnt >= cfg.init_delay && !cfg.init_missing;
+    // Controller update: acknowledged after a delay drawn per request, held while requested.
+    upd_req = vif.dfi_ctrlupd_req === 1'b1;
+    if (upd_req) begin
+      if (ctrlupd_cnt == 0) ctrlupd_need = ack_delay(cfg.ctrlupd_ack_delay, cfg.ctrlupd_ack_max);
+      if (ctrlupd_cnt <= ctrlupd_need) ctrlupd_cnt++;
     end else ctrlupd_cnt = 0;
-    vif.dfi_ctrlupd_ack <= (vif.dfi_ctrlupd_req === 1'b1) && ctrlupd_cnt >= cfg.upd_ack_delay;
-    if (vif.dfi_lp_ctrl_req === 1'b1 || vif.dfi_lp_data_req === 1'b1) begin
-      if (lp_cnt < cfg.upd_ack_delay) lp_cnt++;
+    vif.dfi_ctrlupd_ack <= upd_req && ctrlupd_cnt > ctrlupd_need && !cfg.ctrlupd_ack_missing;
+    if (upd_req && ctrlupd_cnt == ctrlupd_need + 1 && !cfg.ctrlupd_ack_missing) n_ctrlupd++;
+    // Low power: dfi_lp_ack after a delay drawn per request, dropped with the request.
+    lp_req = vif.dfi_lp_ctrl_req === 1'b1 || vif.dfi_lp_data_req === 1'b1;
+    if (lp_req) begin
+      if (lp_cnt == 0) lp_need = ack_delay(cfg.lp_ack_delay, cfg.lp_ack_max);
+      if (lp_cnt <= lp_need) lp_cnt++;
     end else lp_cnt = 0;
-    vif.dfi_lp_ack <= lp_cnt >= cfg.upd_ack_delay && lp_cnt != 0;
-    // PHY update on request only.
+    if (lp_req && lp_cnt == lp_need + 1 && !cfg.lp_ack_missing) n_lp++;
+    lp_ack_r = lp_req && lp_cnt > lp_need && !cfg.lp_ack_missing;
+    vif.dfi_lp_ack <= lp_ack_r;
+    // PHY update: on request, or at random times with phyupd_auto.
+    if (cfg.phyupd_auto && !phyupd_pend) begin
+      if (phyupd_next == 0) phyupd_next = cyc + phyupd_gap();
+      else if (cyc >= phyupd_next) begin
+        request_phyupd(pick_phyupd_type(), 0);
+        phyupd_hold = cfg.phyupd_hold[phyupd_typ];
+        phyupd_next = 0;
+      end
+    end
     if (phyupd_pend) begin
-      if (vif.dfi_phyupd_ack === 1'b1) phyupd_acked = 1'b1;
+      if (vif.dfi_phyupd_ack === 1'b1 && !phyupd_acked) begin
+        phyupd_acked = 1'b1;
+        if (cyc - phyupd_req_cyc > max_phyupd_ack_lat) max_phyupd_ack_lat = cyc - phyupd_req_cyc;
+      end
       if (phyupd_acked) begin
-        if (phyupd_hold == 0) phyupd_pend = 1'b0;
-        else phyupd_hold--;
+        if (phyupd_hold == 0) begin
+          phyupd_pend = 1'b0;
+          n_phyupd_done++;
+        end else phyupd_hold--;
       end
     end
     vif.dfi_phyupd_req  <= phyupd_pend;
     vif.dfi_phyupd_type <= phyupd_typ;
+  endfunction
+
+  local function int unsigned phyupd_gap();
+    int unsigned lo;
+    int unsigned hi;
+    lo = cfg.phyupd_gap_min;
+    hi = (cfg.phyupd_gap_max > lo) ? cfg.phyupd_gap_max : lo;
+    return lo + next_rand() % (hi - lo + 1);
+  endfunction
+
+  local function bit [1:0] pick_phyupd_type();
+    bit [1:0] t;
+    if (cfg.phyupd_types == 0) return 2'd0;
+    do t = 2'(next_rand() % 4); while (!cfg.phyupd_types[t]);
+    return t;
+  endfunction
+
+  // DFI update and low-power protocol, on the values sampled this cycle: no command (CS_n low)
+  // and no data enable while an update is acknowledged or the PHY is in low power, and
+  // dfi_phyupd_ack only for a request and held until the request drops.
+  local function void check_dfi_protocol();
+    bit busy;
+    bit req;
+    bit ack;
+    if (!cfg.check_dfi_upd) return;
+    busy = (vif.dfi_cs_n !== '1) || (vif.dfi_wrdata_en !== '0) || (vif.dfi_rddata_en !== '0);
+    if (vif.dfi_ctrlupd_req === 1'b1 && ctrlupd_cnt > ctrlupd_need && !cfg.ctrlupd_ack_missing &&
+        busy) begin
+      viol($sformatf("DFI_UPD: cycle %0d: command or data during an acknowledged ctrlupd", cyc));
+    end
+    // dfi_phyupd_req as the controller saw it in the previous cycle
+    req = vif.dfi_phyupd_req === 1'b1;
+    ack = vif.dfi_phyupd_ack === 1'b1;
+    if (ack && !req && !upd_ack_prev) begin
+      viol($sformatf("DFI_UPD: cycle %0d: dfi_phyupd_ack without dfi_phyupd_req", cyc));
+    end
+    if (!ack && upd_ack_prev && req) begin
+      viol($sformatf("DFI_UPD: cycle %0d: dfi_phyupd_ack dropped before dfi_phyupd_req", cyc));
+    end
+    if (ack && req && busy) begin
+      viol($sformatf("DFI_UPD: cycle %0d: command or data during an acknowledged phyupd", cyc));
+    end
+    upd_ack_prev = ack;
+    if (lp_ack_r && vif.dfi_lp_ctrl_req === 1'b1 && vif.dfi_cs_n !== '1) begin
+      viol($sformatf("DFI_LP: cycle %0d: command while the PHY is in low power", cyc));
+    end
   endfunction
 
   task run();

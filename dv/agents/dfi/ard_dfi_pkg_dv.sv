@@ -29,6 +29,21 @@ package ard_dfi_agent_pkg;
     D4_RFU
   } ddr4_cmd_e;
 
+  // One applied CA error, as the device saw it (coverage and scoreboard records).
+  typedef struct {
+    longint      t;          // nCK of the command
+    realtime     at;         // simulation time of its controller cycle
+    int unsigned rank;       // first selected rank
+    ddr4_cmd_e   sent;       // command the controller sent
+    ddr4_cmd_e   seen;       // command the device decoded (D4_DES: not executed)
+    bit [23:0]   clean;      // pins as sent
+    bit [23:0]   mask;       // pins flipped
+    int unsigned npins;
+    bit          detected;   // caught by CA parity (ALERT_n pulse, command ignored)
+    bit          ignored;    // inside the ALERT_n window of an earlier parity error
+    bit          effect;     // the device acted differently from the command sent
+  } ca_inj_rec_t;
+
   `include "agents/dfi/ard_ddr4_cfg.svh"
   `include "agents/dfi/ard_ddr4_crc.svh"
   `include "agents/dfi/ard_ddr4_rank.svh"

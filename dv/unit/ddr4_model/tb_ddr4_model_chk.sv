@@ -44,6 +44,25 @@ module tb_ddr4_model_chk #(
   bit                  ren_at[longint];
   bit   [NR-1:0]       cke_now;
   longint              dcyc;
+  // Controller side of the PHY handshakes, driven by the sequence
+  bit                  init_start_v;
+  bit                  ctrlupd_req_v;
+  bit                  lp_req_v;
+  int                  phyupd_ack_lat;   // cycles to acknowledge a PHY update (-1: never)
+  bit                  phyupd_ack_v;
+  int unsigned         phyupd_wait;
+  // Handshake responses as seen by the controller (cycle of the last rise / fall)
+  longint              init_cmpl_rise;
+  longint              ctrlupd_ack_rise;
+  longint              lp_ack_rise;
+  longint              phyupd_req_rise;
+  longint              phyupd_req_fall;
+  longint              phyupd_ack_rise;
+  int unsigned         n_phyupd_seen[4];
+  bit                  prev_init_cmpl;
+  bit                  prev_ctrlupd_ack;
+  bit                  prev_lp_ack;
+  bit                  prev_phyupd_req;
   // Monitor
   bit   [PW-1:0]       got_at[longint];
   longint              alert_lo[$];     // first phase of every ALERT_n pulse
@@ -60,6 +79,23 @@ module tb_ddr4_model_chk #(
   initial begin
     dcyc    = 0;
     mcyc    = 0;
+    init_start_v  = 1'b0;
+    ctrlupd_req_v = 1'b0;
+    lp_req_v      = 1'b0;
+    phyupd_ack_lat = -1;
+    phyupd_ack_v  = 1'b0;
+    phyupd_wait   = 0;
+    init_cmpl_rise = -1;
+    ctrlupd_ack_rise = -1;
+    lp_ack_rise   = -1;
+    phyupd_req_rise = -1;
+    phyupd_req_fall = -1;
+    phyupd_ack_rise = -1;
+    foreach (n_phyupd_seen[i]) n_phyupd_seen[i] = 0;
+    prev_init_cmpl = 1'b0;
+    prev_ctrlupd_ack = 1'b0;
+    prev_lp_ack   = 1'b0;
+    prev_phyupd_req = 1'b0;
     cke_now = '1;
     o_done  = 1'b0;
     o_fail  = 0;
@@ -120,16 +156,43 @@ module tb_ddr4_model_chk #(
     dfi.dfi_wrdata_cs_n <= '1;
     dfi.dfi_rddata_en <= ren;
     dfi.dfi_rddata_cs_n <= '1;
-    dfi.dfi_init_start <= 1'b0;
-    dfi.dfi_ctrlupd_req <= 1'b0;
-    dfi.dfi_phyupd_ack <= 1'b0;
-    dfi.dfi_lp_ctrl_req <= 1'b0;
+    dfi.dfi_init_start <= init_start_v;
+    dfi.dfi_ctrlupd_req <= ctrlupd_req_v;
+    dfi.dfi_phyupd_ack <= phyupd_ack_v;
+    dfi.dfi_lp_ctrl_req <= lp_req_v;
     dfi.dfi_lp_data_req <= 1'b0;
     dfi.dfi_lp_wakeup <= '0;
     dfi.dfi_dram_clk_disable <= 1'b0;
   end
 
   // Read data and ALERT_n as the controller would sample them.
+  // PHY handshake responses, and the controller's dfi_phyupd_ack after phyupd_ack_lat cycles,
+  // held until the request drops.
+  always @(posedge i_clk) begin
+    if (dfi.dfi_init_complete === 1'b1 && !prev_init_cmpl) init_cmpl_rise = mcyc;
+    if (dfi.dfi_ctrlupd_ack === 1'b1 && !prev_ctrlupd_ack) ctrlupd_ack_rise = mcyc;
+    if (dfi.dfi_lp_ack === 1'b1 && !prev_lp_ack) lp_ack_rise = mcyc;
+    if (dfi.dfi_phyupd_req === 1'b1 && !prev_phyupd_req) begin
+      phyupd_req_rise = mcyc;
+      n_phyupd_seen[dfi.dfi_phyupd_type]++;
+      phyupd_wait = 0;
+    end
+    if (dfi.dfi_phyupd_req !== 1'b1 && prev_phyupd_req) phyupd_req_fall = mcyc;
+    prev_init_cmpl   = dfi.dfi_init_complete === 1'b1;
+    prev_ctrlupd_ack = dfi.dfi_ctrlupd_ack === 1'b1;
+    prev_lp_ack      = dfi.dfi_lp_ack === 1'b1;
+    prev_phyupd_req  = dfi.dfi_phyupd_req === 1'b1;
+    if (dfi.dfi_phyupd_req === 1'b1) begin
+      if (phyupd_ack_lat >= 0 && phyupd_wait >= phyupd_ack_lat && !phyupd_ack_v) begin
+        phyupd_ack_v <= 1'b1;
+        phyupd_ack_rise = mcyc;
+      end
+      phyupd_wait++;
+    end else begin
+      phyupd_ack_v <= 1'b0;
+    end
+  end
+
   always @(posedge i_clk) begin
     longint t;
     mcyc <= mcyc + 1;
@@ -320,6 +383,36 @@ module tb_ddr4_model_chk #(
     foreach (e1[i]) c1 ^= d[e1[i]];
     c = ard_ddr4_crc::crc8(d);
     return c[0] == c0 && c[1] == c1;
+  endfunction
+
+  // A legal sequence with one command of each kind on rank r; the kind `k` is used where it
+  // has a choice (RDA for RD, WRA for WR, PREA for PRE, ZQCL for ZQCS). Returns its length.
+  function automatic longint kind_sequence(longint t, int unsigned r, ddr4_cmd_e k);
+    longint tr;
+    cmd(t, r, D4_ACT, 0, 0, 12);
+    cmd(t + 8, r, D4_ACT, 1, 0, 13);
+    rd(t + 30, r, 0, 0, 0, '0, 1'b0, k == D4_RDA);
+    wr(t + 60, r, 1, 0, 8, rand_burst(), k == D4_WRA);
+    if (k == D4_PREA) cmd(t + 130, r, D4_PREA, 0, 0, 0);
+    else begin
+      cmd(t + 130, r, D4_PRE, 0, 0, 0);
+      cmd(t + 134, r, D4_PRE, 1, 0, 0);
+    end
+    tr = t + 134 + cfg.rp;
+    cmd(tr, r, D4_REF, 0, 0, 0);
+    cmd(tr + cfg.rfc, r, D4_MRS, 0, 3, 0);
+    cmd(tr + cfg.rfc + cfg.mod, r, (k == D4_ZQCL) ? D4_ZQCL : D4_ZQCS, 0, 0, 0);
+    return tr + cfg.rfc + cfg.mod + cfg.zqcl + 8 - t;
+  endfunction
+
+  // Single-kind filter name of the model's CA injection for kind k.
+  function automatic string kind_filter(ddr4_cmd_e k);
+    case (k)
+      D4_PRE:  return "PRE_BANK";
+      D4_RD:   return "RD_NOAP";
+      D4_WR:   return "WR_NOAP";
+      default: return m.cmd_name(k);
+    endcase
   endfunction
 
   // -----------------------------------------------------------------------------------------
@@ -561,6 +654,208 @@ module tb_ddr4_model_chk #(
     check_reads();
     check_errors("injected CA and data errors");
     check(m.n_inj_effects >= 1 && m.n_data_faults == 1, "injection effects counted");
+
+    // ---- CA errors on every command kind, 1 pin, 2 pins and all pins, parity on and off ----
+    // Parity on: an odd number of flipped pins is caught (ALERT_n, command ignored), an even one
+    // is executed as the device decodes it. The as-sent checks report nothing either way.
+    begin
+      ddr4_cmd_e kinds[$] = '{D4_ACT, D4_PRE, D4_PREA, D4_RD, D4_RDA, D4_WR, D4_WRA, D4_REF,
+                              D4_MRS, D4_ZQCS, D4_ZQCL};
+      int unsigned npins[3] = '{1, 2, 24};
+      int unsigned n_rec;
+      int unsigned n_det;
+      longint len;
+      ddr4_cmd_e k;
+      for (int par = 1; par >= 0; par--) begin
+        cfg.ca_parity_en = par[0];
+        cfg.set_dfi_latencies();
+        foreach (kinds[i]) begin
+          foreach (npins[j]) begin
+            k = kinds[i];
+            n_rec = m.ca_inj_log.size();
+            n_det = m.n_ca_inj_det;
+            n_alert0 = m.n_alert;
+            m.inject_ca_error(npins[j], kind_filter(k), 1, int'(NR - 1));
+            t = now_nck() + 1 + (i + j) % 3;
+            len = kind_sequence(t, NR - 1, k);
+            wait_until(t + len);
+            if (par == 1) wait_until(now_nck() + cfg.pl + cfg.par_alert_on + cfg.par_alert_pw);
+            got_at.delete();
+            check(m.ca_inj_pending() == 0 && m.ca_inj_log.size() == n_rec + 1, $sformatf(
+                  "CA error on %s, %0d pins: applied once", k.name(), npins[j]));
+            if (m.ca_inj_log.size() == n_rec + 1) begin
+              ca_inj_rec_t x;
+              x = m.ca_inj_log[n_rec];
+              check(x.sent == k && x.rank == NR - 1 && x.npins == npins[j] && $countones(x.mask
+                    ) == npins[j] && x.detected == (par == 1 && npins[j] == 1), $sformatf(
+                    "CA error record on %s, %0d pins, parity %0d: sent %s pins %0d det %0d",
+                    k.name(),
+                    npins[j],
+                    par,
+                    x.sent.name(),
+                    x.npins,
+                    x.detected
+                    ));
+              check(x.detected == (x.seen == D4_DES) && (npins[j] != 24 || x.effect), $sformatf(
+                    "CA error on %s: device saw %s, effect %0d", k.name(), x.seen.name(), x.effect
+                    ));
+              check((m.n_alert - n_alert0 == 1) == x.detected, $sformatf(
+                    "ALERT_n for a CA error on %s caught by parity", k.name()));
+            end
+            // Whatever the device did, close its banks for the next round.
+            t = now_nck() + 1;
+            cmd(t, NR - 1, D4_PREA, 0, 0, 0);
+            wait_until(t + cfg.rp + 4);
+          end
+        end
+      end
+      check_errors("CA errors on every command kind");
+      // Rank filter, skip and pin pool: the second RD of rank 0 only, one of the bank pins.
+      n_rec = m.ca_inj_log.size();
+      m.inject_ca_error(1, "RD", 1, 0, 1, 24'h0c_0000);
+      t = now_nck() + 1;
+      cmd(t, 0, D4_ACT, 2, 0, 3);
+      rd(t + 30, 0, 2, 0, 0, '0, 1'b0);
+      rd(t + 30 + cfg.ccd_l, 0, 2, 0, 8, '0, 1'b0);
+      cmd(t + 100, 0, D4_PRE, 2, 0, 0);
+      wait_until(t + 140);
+      got_at.delete();
+      check(
+          m.ca_inj_log.size() == n_rec + 1 && m.ca_inj_log[n_rec].t == t + 30 + cfg.ccd_l &&
+            (m.ca_inj_log[n_rec].mask & ~24'h0c_0000) == 0 &&
+            m.ca_inj_log[n_rec].seen == D4_RD,
+          "CA error after skip, from the pin pool");
+      check(m.ca_pin_group(0) == 0 && m.ca_pin_group(10) == 1 && m.ca_pin_group(15
+            ) == 3 && m.ca_pin_group(19) == 5 && m.ca_pin_group(21) == 6 && m.ca_pin_group(22
+            ) == 7 && m.ca_pin_group(23) == 8, "CA pin groups");
+      cmd(now_nck() + 1, 0, D4_PREA, 0, 0, 0);
+      wait_until(now_nck() + 40);
+      check_errors("CA error filters");
+    end
+
+    // ---- PHY handshakes -----------------------------------------------------------------------
+    begin
+      longint c0;
+      // Handshake checks sample at the falling edge, after the rising-edge updates.
+      @(negedge i_clk);
+      // dfi_init_complete: init_delay after dfi_init_start
+      c0 = mcyc;
+      init_start_v = 1'b1;
+      repeat (cfg.init_delay + 6) @(negedge i_clk);
+      init_start_v = 1'b0;
+      check(
+          init_cmpl_rise > c0 && init_cmpl_rise - c0 >= cfg.init_delay &&
+            init_cmpl_rise - c0 <= cfg.init_delay + 4,
+          $sformatf("dfi_init_complete %0d cycles after dfi_init_start", init_cmpl_rise - c0));
+      // dfi_ctrlupd_ack after a fixed delay, then never
+      cfg.ctrlupd_ack_delay = 5;
+      c0 = mcyc;
+      ctrlupd_req_v = 1'b1;
+      repeat (12) @(negedge i_clk);
+      ctrlupd_req_v = 1'b0;
+      check(ctrlupd_ack_rise - c0 >= 5 && ctrlupd_ack_rise - c0 <= 9, $sformatf(
+            "dfi_ctrlupd_ack %0d cycles after the request (delay 5)", ctrlupd_ack_rise - c0));
+      repeat (4) @(negedge i_clk);
+      check(dfi.dfi_ctrlupd_ack === 1'b0, "dfi_ctrlupd_ack drops with the request");
+      cfg.ctrlupd_ack_missing = 1'b1;
+      c0 = mcyc;
+      ctrlupd_req_v = 1'b1;
+      repeat (40) @(negedge i_clk);
+      ctrlupd_req_v = 1'b0;
+      check(ctrlupd_ack_rise < c0, "dfi_ctrlupd_ack missing");
+      cfg.ctrlupd_ack_missing = 1'b0;
+      // dfi_lp_ack after a random delay in [3, 9], several requests
+      cfg.lp_ack_delay = 3;
+      cfg.lp_ack_max = 9;
+      for (int i = 0; i < 6; i++) begin
+        repeat (4) @(negedge i_clk);
+        c0 = mcyc;
+        lp_req_v = 1'b1;
+        repeat (16) @(negedge i_clk);
+        lp_req_v = 1'b0;
+        check(lp_ack_rise - c0 >= 3 && lp_ack_rise - c0 <= 13, $sformatf(
+              "dfi_lp_ack %0d cycles after the request (3..9)", lp_ack_rise - c0));
+      end
+      cfg.lp_ack_missing = 1'b1;
+      c0 = mcyc;
+      lp_req_v = 1'b1;
+      repeat (30) @(negedge i_clk);
+      lp_req_v = 1'b0;
+      check(lp_ack_rise < c0, "dfi_lp_ack missing");
+      cfg.lp_ack_missing = 1'b0;
+      // PHY updates at random times: every type, each held its time after the acknowledge
+      cfg.phyupd_gap_min = 10;
+      cfg.phyupd_gap_max = 30;
+      cfg.phyupd_auto = 1'b1;
+      phyupd_ack_lat = 3;
+      for (int i = 0; i < 40; i++) begin
+        c0 = mcyc;
+        while (phyupd_req_rise < c0 && mcyc < c0 + 100) @(negedge i_clk);
+        check(phyupd_req_rise >= c0, "automatic PHY update request");
+        begin
+          int unsigned typ;
+          typ = dfi.dfi_phyupd_type;
+          while (dfi.dfi_phyupd_req === 1'b1 && mcyc < c0 + 400) @(negedge i_clk);
+          // The monitor samples the fall at the next rising edge.
+          @(negedge i_clk);
+          check(
+              phyupd_req_fall - phyupd_ack_rise >= cfg.phyupd_hold[typ] &&
+                phyupd_req_fall - phyupd_ack_rise <= cfg.phyupd_hold[typ] + 4,
+              $sformatf(
+              "PHY update type %0d held %0d cycles after the acknowledge (%0d)",
+              typ,
+              phyupd_req_fall - phyupd_ack_rise,
+              cfg.phyupd_hold[typ]
+              ));
+        end
+      end
+      cfg.phyupd_auto = 1'b0;
+      repeat (4) @(negedge i_clk);
+      check(
+          n_phyupd_seen[0] > 0 && n_phyupd_seen[1] > 0 && n_phyupd_seen[2] > 0 &&
+            n_phyupd_seen[3] > 0,
+          $sformatf(
+          "PHY update types seen %0d/%0d/%0d/%0d",
+          n_phyupd_seen[0],
+          n_phyupd_seen[1],
+          n_phyupd_seen[2],
+          n_phyupd_seen[3]
+          ));
+      check(m.n_phyupd_done == 40 && m.max_phyupd_ack_lat >= 3, "PHY update statistics");
+      check_errors("PHY handshakes");
+      // A command while a PHY update is acknowledged is a DFI protocol error (one cycle).
+      phyupd_ack_lat = 0;
+      m.request_phyupd(2'd1, 20);
+      while (!phyupd_ack_v) @(negedge i_clk);
+      repeat (2) @(negedge i_clk);
+      cmd(now_nck() + 1, 0, D4_ACT, 0, 2, 7);
+      while (dfi.dfi_phyupd_req === 1'b1) @(negedge i_clk);
+      repeat (4) @(negedge i_clk);
+      cmd(now_nck() + 1 + cfg.ras, 0, D4_PRE, 0, 2, 0);
+      wait_until(now_nck() + cfg.ras + 8);
+      expect_rule("DFI_UPD", 1);
+      check_errors("command during a PHY update");
+      phyupd_ack_lat = -1;
+      // ALERT_n held low for 20 cycles
+      alert_lo.delete();
+      m.force_alert_low(20);
+      repeat (30) @(negedge i_clk);
+      check(alert_lo.size() == 1 && alert_last - alert_lo[0] + 1 == 80, $sformatf(
+            "ALERT_n held low %0d phases (80)", alert_last - alert_lo[0] + 1));
+      m.force_alert_low();
+      repeat (50) @(negedge i_clk);
+      check(dfi.dfi_alert_n === 4'b0000, "ALERT_n held low until released");
+      m.release_alert();
+      repeat (3) @(negedge i_clk);
+      check(dfi.dfi_alert_n === 4'b1111, "ALERT_n released");
+      alert_lo.delete();
+      check_errors("ALERT_n forced low");
+      // dfi_init_complete missing (a second initialization request)
+      cfg.init_missing = 1'b1;
+      repeat (3) @(negedge i_clk);
+      check(dfi.dfi_init_complete === 1'b0, "dfi_init_complete missing");
+      cfg.init_missing = 1'b0;
+    end
 
     m.report();
     $display("tb_ddr4_model_chk x%0d: %0d checks, %0d failed", DEV_W, n_checks, o_fail);
