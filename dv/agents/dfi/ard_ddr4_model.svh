@@ -144,7 +144,7 @@ class ard_ddr4_model #(
   local bit          cke_prev[NUM_RANKS];
   local xfer_t       rdq[$];
   local xfer_t       wrq[$];
-  local bus_t        bus[$];
+  local ard_ddr4_bus busc;
   local window_t     alerts[$];
   local logic [PHASE_W-1:0] ret_data[longint];
   local longint      ret_pend_valid[$];         // phases of the next valid, for the latency
@@ -184,7 +184,8 @@ class ard_ddr4_model #(
     this.vif = vif;
     this.cfg = cfg;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rk[r]             = new(cfg, r);
+      rk[r] = new(cfg, r);
+      if (r == 0) busc = new(cfg);
       par_ignore_end[r] = NEVER;
       par_close_pend[r] = 1'b0;
       cke_prev[r]       = 1'b1;
@@ -556,7 +557,7 @@ class ard_ddr4_model #(
   function void bus_reset();
     rdq.delete();
     wrq.delete();
-    bus.delete();
+    busc.reset();
     for (int r = 0; r < NUM_RANKS; r++) rk[r].reset();
   endfunction
 
@@ -603,42 +604,13 @@ class ard_ddr4_model #(
   // ---------------------------------------------------------------------------------------------
   // Data-bus rules of the test plan between a new burst and the recent ones.
   local function void bus_check(bus_t n, longint t);
-    bus_t        a;
-    bus_t        b;
-    int unsigned gap;
-    for (int i = 0; i < bus.size(); i++) begin
-      if (bus[i].s <= n.s) begin
-        a = bus[i];
-        b = n;
-      end else begin
-        a = n;
-        b = bus[i];
-      end
-      if (!a.wr && !b.wr) gap = (a.rank == b.rank) ? 0 : cfg.rtr_rd + cfg.rd_pre2;
-      else if (a.wr && b.wr) gap = (a.rank == b.rank) ? 0 : cfg.rtr_wr + cfg.wr_pre2;
-      else if (!a.wr && b.wr) gap = 2 + cfg.rtw_extra + cfg.wr_pre2;
-      else gap = (a.rank == b.rank) ? 0 : cfg.rtr_rd + cfg.rd_pre2;
-      if (b.s < a.e + gap) begin
-        viol($sformatf(
-             {
-               "BUS: nCK %0d: %s burst of rank %0d at [%0d,%0d) and %s burst of ",
-               "rank %0d at [%0d,%0d) need %0d idle nCK"
-             },
-             t,
-             a.wr ? "write" : "read",
-             a.rank,
-             a.s,
-             a.e,
-             b.wr ? "write" : "read",
-             b.rank,
-             b.s,
-             b.e,
-             gap
-             ));
-      end
-    end
-    while (bus.size() > 0 && bus[0].e + 64 < n.s) void'(bus.pop_front());
-    bus.push_back(n);
+    ard_ddr4_bus::burst_t x;
+    x.s    = n.s;
+    x.e    = n.e;
+    x.wr   = n.wr;
+    x.rank = n.rank;
+    busc.add(x, t);
+    while (busc.viol_q.size() > 0) viol(busc.viol_q.pop_front());
   endfunction
 
   // Checks one command of rank r as the controller sent it and queues the DFI data it implies.

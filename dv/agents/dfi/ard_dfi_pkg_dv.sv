@@ -47,6 +47,7 @@ package ard_dfi_agent_pkg;
   `include "agents/dfi/ard_ddr4_cfg.svh"
   `include "agents/dfi/ard_ddr4_crc.svh"
   `include "agents/dfi/ard_ddr4_rank.svh"
+  `include "agents/dfi/ard_ddr4_bus.svh"
   `include "agents/dfi/ard_ddr4_model.svh"
 
 endpackage

@@ -1,0 +1,171 @@
+// ard_cim_tb_ref: expected verdict of the command integrity monitor for every command, from the
+// DDR4 device model's own checkers (ard_ddr4_rank per rank for bank state and timing,
+// ard_ddr4_bus for the data-bus rules) plus the rules that only the controller side knows
+// (rank not populated, command code in the wrong slot, column command to another row than the
+// open one, PRE to an idle bank when that rule is on, gear-down odd nCK).
+// Function: check() returns the violated rules of one command (cim_rule_e codes) and applies
+// the command to the reference state, except a violating command with blocking on: a blocked
+// command leaves the state unchanged, so a command that depends on it is judged without it.
+// Commands of one cycle are checked in phase order.
+class ard_cim_tb_ref;
+
+  ard_ddr4_cfg  cfg;
+  ard_ddr4_rank rk[MAX_RANKS];
+  ard_ddr4_bus  bus;
+  int unsigned  num_ranks;
+  bit [MAX_RANKS-1:0] rank_en;
+  bit           block_en;
+  bit           pre_idle_en;
+  string        last_text[$];  // the checkers' texts of the last check
+
+  function new(ard_ddr4_cfg cfg, int unsigned num_ranks);
+    this.cfg       = cfg;
+    this.num_ranks = num_ranks;
+    rank_en        = MAX_RANKS'((1 << num_ranks) - 1);
+    block_en       = 1'b0;
+    pre_idle_en    = 1'b0;
+    for (int r = 0; r < MAX_RANKS; r++) rk[r] = new(cfg, r);
+    bus = new(cfg);
+  endfunction
+
+  function void reset();
+    for (int r = 0; r < MAX_RANKS; r++) rk[r].reset();
+    bus.reset();
+  endfunction
+
+  // Rule code of one checker text ("<rule>: ...").
+  static function int unsigned rule_of(string v);
+    string name;
+    int    colon;
+    colon = 0;
+    for (int i = 0; i < v.len(); i++) begin
+      if (v[i] == ":") begin
+        colon = i;
+        break;
+      end
+    end
+    name = v.substr(0, colon - 1);
+    case (name)
+      "tRCD":    return RULE_TRCD;
+      "tRP":     return RULE_TRP;
+      "tRAS":    return RULE_TRAS;
+      "tRC":     return RULE_TRC;
+      "tRTP":    return RULE_TRTP;
+      "tWR":     return RULE_TWR;
+      "tCCD_S":  return RULE_TCCD_S;
+      "tCCD_L":  return RULE_TCCD_L;
+      "tRRD_S":  return RULE_TRRD_S;
+      "tRRD_L":  return RULE_TRRD_L;
+      "tWTR_S":  return RULE_TWTR_S;
+      "tWTR_L":  return RULE_TWTR_L;
+      "tFAW":    return RULE_TFAW;
+      "tRFC":    return RULE_TRFC;
+      "tXP":     return RULE_TXP;
+      "tXS":     return RULE_TXS;
+      "tMRD":    return RULE_TMRD;
+      "tMOD":    return RULE_TMOD;
+      "tZQ":     return RULE_TZQ;
+      "tCKE":    return RULE_TCKE;
+      "tRDPDEN": return RULE_PDEN;
+      "tWRPDEN": return RULE_PDEN;
+      "BUS":     return RULE_BUS;
+      "STATE": begin
+        if (has(v, "to open bank")) return RULE_ACT_OPEN;
+        if (has(v, "to closed bank")) return RULE_COL_CLOSED;
+        if (has(v, "with a bank open")) return RULE_IDLE_OPEN;
+        if (has(v, "in power-down")) return RULE_PD_STATE;
+        if (has(v, "in self-refresh")) return RULE_SR_STATE;
+        return RULE_CMD_CODE;
+      end
+      default:   return RULE_CMD_CODE;
+    endcase
+  endfunction
+
+  static function bit has(string s, string sub);
+    for (int i = 0; i + sub.len() <= s.len(); i++)
+    if (s.substr(i, i + sub.len() - 1) == sub) return 1;
+    return 1'b0;
+  endfunction
+
+  static function bit is_col(cmd_e c);
+    return c == CMD_RD || c == CMD_RDA || c == CMD_WR || c == CMD_WRA;
+  endfunction
+
+  local function void add_rule(ref int unsigned rules[$], input int unsigned r);
+    foreach (rules[i]) if (rules[i] == r) return;
+    rules.push_back(r);
+  endfunction
+
+  // The violated rules of command c (empty: legal); see the class header for the state update.
+  function void check(ard_cim_tb_cmd c, ref int unsigned rules[$]);
+    ard_ddr4_rank         t;
+    ard_ddr4_bus::burst_t x;
+    longint               n;
+    int unsigned          b;
+    bit                   burst;
+    rules.delete();
+    last_text.delete();
+    n = c.nck();
+    b = c.bank();
+    if (c.rank >= num_ranks || !rank_en[c.rank]) begin
+      rules.push_back(RULE_RANK_EN);
+      return;
+    end
+    if (c.col_slot != is_col(c.cmd) || c.cmd == CMD_NOP) begin
+      rules.push_back(RULE_CMD_CODE);
+      return;
+    end
+    if (cfg.gear_down_en && (n % 2) != 0) add_rule(rules, RULE_GEAR_DOWN);
+    t = new rk[c.rank];
+    t.viol_q.delete();
+    burst = 1'b0;
+    case (c.cmd)
+      CMD_ACT: t.do_act(c.bg, c.ba, c.row, n);
+      CMD_RD, CMD_RDA, CMD_WR, CMD_WRA: begin
+        if (t.open[b] && t.row[b] != c.row) add_rule(rules, RULE_COL_ROW);
+        t.do_col(c.cmd == CMD_WR || c.cmd == CMD_WRA, c.cmd == CMD_RDA || c.cmd == CMD_WRA, c.bg,
+                 c.ba, n);
+        x.wr   = c.cmd == CMD_WR || c.cmd == CMD_WRA;
+        x.rank = c.rank;
+        x.s    = n + (x.wr ? cfg.wl() : cfg.rl());
+        x.e    = x.s + (x.wr ? cfg.wr_burst_nck() : 4);
+        bus.add(x, n, 1'b0);
+        burst = 1'b1;
+      end
+      CMD_PRE, CMD_PREA: begin
+        if (pre_idle_en && c.cmd == CMD_PRE && !t.open[b]) add_rule(rules, RULE_PRE_IDLE);
+        t.do_pre(c.cmd == CMD_PREA, c.bg, c.ba, n);
+      end
+      CMD_REF: t.do_ref(n);
+      CMD_MRS: t.do_mrs(c.bg, c.ba, 18'(c.row), n);
+      CMD_ZQCS, CMD_ZQCL: t.do_zq(c.cmd == CMD_ZQCL, n);
+      CMD_PDE, CMD_SRE: begin
+        if (t.in_pd) add_rule(rules, RULE_PD_STATE);
+        if (t.in_sr) add_rule(rules, RULE_SR_STATE);
+        t.do_cke_low(c.cmd == CMD_SRE, n);
+      end
+      CMD_PDX: begin
+        if (!t.in_pd) add_rule(rules, t.in_sr ? RULE_SR_STATE : RULE_PD_STATE);
+        else t.do_cke_high(n);
+      end
+      CMD_SRX: begin
+        if (!t.in_sr) add_rule(rules, t.in_pd ? RULE_PD_STATE : RULE_SR_STATE);
+        else t.do_cke_high(n);
+      end
+      default: add_rule(rules, RULE_CMD_CODE);
+    endcase
+    while (t.viol_q.size() > 0) begin
+      last_text.push_back(t.viol_q[0]);
+      add_rule(rules, rule_of(t.viol_q.pop_front()));
+    end
+    while (bus.viol_q.size() > 0) begin
+      last_text.push_back(bus.viol_q[0]);
+      add_rule(rules, rule_of(bus.viol_q.pop_front()));
+    end
+    if (block_en && rules.size() != 0) return;
+    rk[c.rank] = t;
+    if (burst) bus.add(x, n, 1'b1);
+    bus.viol_q.delete();
+  endfunction
+
+endclass

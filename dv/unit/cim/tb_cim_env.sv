@@ -1,0 +1,969 @@
+// tb_cim_env: the command integrity monitor (ard_cim) of one configuration under a random
+// command stream, checked against an independent reference.
+// Function: programs the monitor's timing copy through the register write stream (the test
+// plan's DDR4-3200 set, or a random legal set), then runs sections: legal traffic (nothing may be
+// flagged or changed); planted violations of every rule with checking only, then with blocking
+// (the monitor's report in CIM_VIOL_INFO, its interrupt pulses and its counters against the
+// reference's verdict; with blocking, a violating command must leave as a deselect, a column
+// command that depends on a blocked ACT, in the same cycle or later, likewise, and the recovery
+// requests are served as the scheduler would); CA parity injection on every command kind
+// (o_par_inv on exactly the injected command's phase); a timing-copy parity error.
+// The generator (ard_cim_tb_gen) and the reference (ard_cim_tb_ref, built on the DDR4 device
+// model's checkers) are both independent of the monitor. o_done rises at the end; o_fail counts
+// failed checks; o_missing counts checks that could not run (a rule never planted).
+`timescale 1ns / 1ps
+module tb_cim_env #(
+  parameter ard_pkg::cfg_t CFG = ard_pkg::CFG_SERVER_RDIMM,
+  parameter string         NAME = "server-rdimm"
+) (
+  input  logic        i_clk,
+  input  int unsigned i_seed,
+  output logic        o_done,
+  output int unsigned o_fail,
+  output int unsigned o_missing
+);
+  import ard_pkg::*;
+  import ard_csr_pkg::*;
+  import ard_regs_map_pkg::*;
+  import ard_cim_regs_pkg::*;
+  import ard_dfi_agent_pkg::*;
+  import ard_cim_tb_pkg::*;
+
+  localparam int unsigned NR = CFG.NUM_RANKS;
+
+  // -----------------------------------------------------------------------------------------
+  // DUT
+  // -----------------------------------------------------------------------------------------
+  logic                     rst_n;
+  logic                     reg_wr_valid;
+  reg_addr_t                reg_wr_addr;
+  reg_data_t                reg_wr_data;
+  reg_strb_t                reg_wr_strb;
+  reg_addr_t                ureg_addr;
+  reg_data_t                reg_rdata;
+  inject_cfg_t              inject;
+  row_cmd_t                 row_in;
+  col_cmd_t                 col_in;
+  row_cmd_t                 row_out;
+  col_cmd_t                 col_out;
+  logic [DFI_PHASES-1:0]    par_inv;
+  logic [DFI_PHASES-1:0]    alert_n;
+  logic                     halt;
+  logic                     mnt_valid;
+  row_cmd_t                 mnt_cmd;
+  logic                     mnt_urgent;
+  logic                     mnt_ack;
+  logic                     wq_repend_valid;
+  logic [CFG.WQ_IDX_W-1:0]  wq_repend_idx;
+  logic                     wq_retire_hold;
+  logic                     irq_alert;
+  logic                     irq_cim;
+  logic                     f_ca_alert;
+  logic                     f_crc_alert;
+  logic                     f_cim_viol;
+  logic                     f_replay_gap;
+  logic                     f_alert_limit;
+  logic                     f_alert_tmo;
+  logic                     f_tim_copy_par;
+
+  ard_cim #(
+    .CFG(CFG)
+  ) u_dut (
+    .i_clk               (i_clk),
+    .i_rst_n             (rst_n),
+    .i_reg_wr_valid      (reg_wr_valid),
+    .i_reg_wr_addr       (reg_wr_addr),
+    .i_reg_wr_data       (reg_wr_data),
+    .i_reg_wr_strb       (reg_wr_strb),
+    .i_ureg_addr         (ureg_addr),
+    .o_reg_rdata         (reg_rdata),
+    .i_inject            (inject),
+    .i_row_cmd           (row_in),
+    .i_col_cmd           (col_in),
+    .o_row_cmd           (row_out),
+    .o_col_cmd           (col_out),
+    .o_par_inv           (par_inv),
+    .i_dfi_alert_n       (alert_n),
+    .o_halt              (halt),
+    .o_mnt_valid         (mnt_valid),
+    .o_mnt_cmd           (mnt_cmd),
+    .o_mnt_urgent        (mnt_urgent),
+    .i_mnt_ack           (mnt_ack),
+    .o_wq_repend_valid   (wq_repend_valid),
+    .o_wq_repend_idx     (wq_repend_idx),
+    .o_wq_retire_hold    (wq_retire_hold),
+    .o_irq_alert         (irq_alert),
+    .o_irq_cim           (irq_cim),
+    .o_fault_ca_alert    (f_ca_alert),
+    .o_fault_crc_alert   (f_crc_alert),
+    .o_fault_cim_viol    (f_cim_viol),
+    .o_fault_replay_gap  (f_replay_gap),
+    .o_fault_alert_limit (f_alert_limit),
+    .o_fault_alert_tmo   (f_alert_tmo),
+    .o_fault_tim_copy_par(f_tim_copy_par)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Testbench state
+  // -----------------------------------------------------------------------------------------
+  ard_ddr4_cfg   dcfg;
+  ard_cim_tb_gen gen;
+  ard_cim_tb_ref refm;
+  longint        cyc;
+  bit            block_en;
+  bit            pre_idle_en;
+  // Cycles with an expected violation, not yet matched by an interrupt pulse
+  longint        exp_irq_q[$];
+  // First violation since the last clear of CIM_STATUS, as the reference sees it
+  ard_cim_tb_cmd first_cmd;
+  int unsigned   first_rules[$];
+  bit            first_blocked;
+  bit            first_pair;       // its cycle held a row and a column command
+  // Counts
+  int unsigned   n_cmds;
+  int unsigned   n_legal;
+  int unsigned   n_viol_cmds;      // commands the reference found violating
+  int unsigned   n_blocked_exp;
+  int unsigned   n_irq;
+  int unsigned   n_planted[int unsigned];
+  int unsigned   n_detected[int unsigned];
+  int unsigned   n_planted_blk[int unsigned];
+  int unsigned   n_detected_blk[int unsigned];
+  int unsigned   n_dep_blocked;
+  int unsigned   n_par_inj[string];
+  int unsigned   n_tcopy;
+  int unsigned   n_mnt;
+  int unsigned   n_repend;
+  int unsigned   n_checks;
+  int unsigned   n_fail_print;
+
+  function automatic void fail(string what);
+    o_fail++;
+    n_fail_print++;
+    if (n_fail_print <= 40) $display("CHECK FAILED (%s) cycle %0d: %s", NAME, cyc, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    n_checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  function automatic string rule_name(int unsigned r);
+    cim_rule_e e;
+    e = cim_rule_e'(r);
+    return e.name();
+  endfunction
+
+  function automatic string rules_str(int unsigned rules[$]);
+    string s = "";
+    foreach (rules[i]) s = {s, (i == 0) ? "" : ",", rule_name(rules[i])};
+    return (s == "") ? "none" : s;
+  endfunction
+
+  // -----------------------------------------------------------------------------------------
+  // Registers
+  // -----------------------------------------------------------------------------------------
+  task automatic idle_cycle();
+    row_in = '0;
+    col_in = '0;
+    @(posedge i_clk);
+    cyc++;
+  endtask
+
+  task automatic reg_write(reg_addr_t addr, reg_data_t data);
+    @(negedge i_clk);
+    reg_wr_valid = 1'b1;
+    reg_wr_addr  = addr;
+    reg_wr_data  = data;
+    reg_wr_strb  = '1;
+    row_in       = '0;
+    col_in       = '0;
+    @(posedge i_clk);
+    cyc++;
+    @(negedge i_clk);
+    reg_wr_valid = 1'b0;
+  endtask
+
+  task automatic reg_read(input reg_addr_t addr, output reg_data_t v);
+    ureg_addr = addr;
+    #0.1;
+    v = reg_rdata;
+  endtask
+
+  // The configuration registers from the DRAM configuration (as the register file packs them).
+  function automatic csr_cfg_t csr_of(ard_ddr4_cfg c, bit [MAX_RANKS-1:0] ren);
+    csr_cfg_t x;
+    x = csr_cfg_default(CFG);
+    x.tim.cl        = TIM_W'(c.cl);
+    x.tim.cwl       = TIM_W'(c.cwl);
+    x.tim.al        = TIM_W'(c.al);
+    x.tim.pl        = TIM_W'(c.pl);
+    x.tim.rcd       = TIM_W'(c.rcd);
+    x.tim.rp        = TIM_W'(c.rp);
+    x.tim.ras       = TIM_W'(c.ras);
+    x.tim.rc        = TIM_W'(c.rc);
+    x.tim.rtp       = TIM_W'(c.rtp);
+    x.tim.wr        = TIM_W'(c.wr);
+    x.tim.ccd_s     = TIM_W'(c.ccd_s);
+    x.tim.ccd_l     = TIM_W'(c.ccd_l);
+    x.tim.rrd_s     = TIM_W'(c.rrd_s);
+    x.tim.rrd_l     = TIM_W'(c.rrd_l);
+    x.tim.wtr_s     = TIM_W'(c.wtr_s);
+    x.tim.wtr_l     = TIM_W'(c.wtr_l);
+    x.tim.faw       = TIM_W'(c.faw);
+    x.tim.rfc       = TIM_W'(c.rfc);
+    x.tim.refi      = TIM_W'(c.refi);
+    x.tim.xp        = TIM_W'(c.xp);
+    x.tim.xs        = TIM_W'(c.xs);
+    x.tim.mrd       = TIM_W'(c.mrd);
+    x.tim.mod       = TIM_W'(c.mod);
+    x.tim.zqcs      = TIM_W'(c.zqcs);
+    x.tim.zqcl      = TIM_W'(c.zqcl);
+    x.tim.cke       = TIM_W'(c.cke);
+    x.tim.cksre     = TIM_W'(c.cksre);
+    x.tim.cksrx     = TIM_W'(c.cksrx);
+    x.tim.rtr_rd    = TIM_W'(c.rtr_rd);
+    x.tim.rtr_wr    = TIM_W'(c.rtr_wr);
+    x.tim.rtw_extra = TIM_W'(c.rtw_extra);
+    x.tim.wr_crc_dm = TIM_W'(c.wr_crc_dm);
+    x.tim.rd_pre2   = c.rd_pre2;
+    x.tim.wr_pre2   = c.wr_pre2;
+    x.dfi.tphy_wrlat   = TIM_W'(c.tphy_wrlat);
+    x.dfi.trddata_en   = TIM_W'(c.trddata_en);
+    x.dfi.tphy_rdlat   = TIM_W'(c.tphy_rdlat);
+    x.dfi.ca_parity_en = c.ca_parity_en;
+    x.dfi.wr_crc_en    = c.wr_crc_en;
+    x.dfi.gear_down_en = c.gear_down_en;
+    x.dfi.init_skip    = 1'b1;
+    x.dfi.rank_en      = ren;
+    return x;
+  endfunction
+
+  task automatic program_timing(bit [MAX_RANKS-1:0] ren);
+    csr_cfg_t x;
+    x = csr_of(dcfg, ren);
+    for (int i = 0; i < 32; i++) begin
+      reg_write(REG_TIM_BASE + reg_addr_t'(4 * i), cfg_read(x, REG_TIM_BASE + reg_addr_t'(4 * i)));
+    end
+    reg_write(REG_TIM_PREAMBLE, cfg_read(x, REG_TIM_PREAMBLE));
+    reg_write(REG_DFI_TPHY_WRLAT, cfg_read(x, REG_DFI_TPHY_WRLAT));
+    reg_write(REG_DFI_TRDDATA_EN, cfg_read(x, REG_DFI_TRDDATA_EN));
+    reg_write(REG_DFI_TPHY_RDLAT, cfg_read(x, REG_DFI_TPHY_RDLAT));
+    reg_write(REG_DFI_ODT, cfg_read(x, REG_DFI_ODT));
+    reg_write(REG_DFI_CTRL, cfg_read(x, REG_DFI_CTRL));
+    reg_write(REG_SCHED_WM, cfg_read(x, REG_SCHED_WM));
+    reg_write(REG_SCHED_CTRL, cfg_read(x, REG_SCHED_CTRL));
+    reg_write(REG_SCHED_RETIRE, cfg_read(x, REG_SCHED_RETIRE));
+  endtask
+
+  task automatic set_ctrl(bit blk, bit pre_idle);
+    reg_data_t v;
+    v = '0;
+    v[CIM_CTRL_CHECK_BIT]    = 1'b1;
+    v[CIM_CTRL_BLOCK_BIT]    = blk;
+    v[CIM_CTRL_PRE_IDLE_BIT] = pre_idle;
+    reg_write(REG_CIM_CTRL, v);
+    block_en          = blk;
+    pre_idle_en       = pre_idle;
+    refm.block_en     = blk;
+    refm.pre_idle_en  = pre_idle;
+  endtask
+
+  task automatic clear_status();
+    reg_write(REG_CIM_STATUS, '1);
+    first_cmd = null;
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // One cycle: drive the commands, judge them, compare the monitor's outputs
+  // -----------------------------------------------------------------------------------------
+  // Runs one cycle with row/col (null: none). mnt_issue marks the row command as the answer to
+  // the recovery's maintenance request. same_phase: the pair was planted on one phase.
+  task automatic run_cycle(ard_cim_tb_cmd row, ard_cim_tb_cmd col, bit mnt_issue = 1'b0,
+                           bit same_phase = 1'b0);
+    ard_cim_tb_cmd ord[$];
+    int unsigned   rules[$];
+    int unsigned   rrules[$];
+    int unsigned   crules[$];
+    bit            rviol;
+    bit            cviol;
+    bit            any;
+    longint        gshort[$];
+    int unsigned   grules[$];
+    bit            found;
+    if (row != null) row.cyc = cyc;
+    if (col != null) col.cyc = cyc;
+    @(negedge i_clk);
+    row_in  = (row != null) ? row.to_row() : '0;
+    col_in  = (col != null) ? col.to_col() : '0;
+    mnt_ack = mnt_issue;
+    #1;
+    // Reference verdicts in phase order (the column first on a tie, as planted).
+    if (row != null && col != null && col.phase < row.phase) begin
+      ord.push_back(col);
+      ord.push_back(row);
+    end else begin
+      if (row != null) ord.push_back(row);
+      if (col != null) ord.push_back(col);
+    end
+    rviol = 1'b0;
+    cviol = 1'b0;
+    foreach (ord[i]) begin
+      gen.judge(ord[i], grules, gshort);
+      refm.check(ord[i], rules);
+      if (same_phase && ord[i] == col) rules.push_back(RULE_SAME_PHASE);
+      if (ord[i].plant_rule == 0 && !same_phase && !mnt_issue && rules.size() != 0) begin
+        fail($sformatf(
+             "generator and reference disagree: %s is %s for the reference (%s)",
+             ord[i].sprint(),
+             rules_str(
+                 rules
+             ),
+             refm.last_text.size() ? refm.last_text[0] : ""
+             ));
+      end
+      if (ord[i].plant_rule != 0) begin
+        found = 1'b0;
+        foreach (rules[j]) if (rules[j] == ord[i].plant_rule) found = 1'b1;
+        check(found, $sformatf(
+              "reference does not see the planted %s in %s (it sees %s)",
+              rule_name(
+                  ord[i].plant_rule
+              ),
+              ord[i].sprint(),
+              rules_str(
+                  rules
+              )
+              ));
+      end
+      if (ord[i] == row) rrules = rules;
+      else crules = rules;
+      if (rules.size() != 0) begin
+        n_viol_cmds++;
+        if (first_cmd == null) begin
+          first_cmd     = ord[i];
+          first_rules   = rules;
+          first_blocked = block_en;
+          first_pair    = row != null && col != null;
+        end
+      end
+      if (ord[i] == row) rviol = rules.size() != 0;
+      else cviol = rules.size() != 0;
+      // The generator follows what the monitor lets pass.
+      if (!(block_en && rules.size() != 0)) begin
+        gen.apply(ord[i]);
+        gen.done(ord[i]);
+      end else if (block_en) begin
+        n_blocked_exp++;
+      end
+    end
+    n_cmds += ord.size();
+    // The monitor's final commands: unchanged, or a deselect when blocked.
+    if (same_phase && block_en) begin
+      check(!(row_out.valid && col_out.valid), "a same-phase pair passed unblocked");
+    end else begin
+      if (row != null) begin
+        if (block_en && rviol) begin
+          check(!row_out.valid, $sformatf(
+                "violating %s (%s) not blocked", row.sprint(), rules_str(rrules)));
+        end else begin
+          check(row_out == row_in, $sformatf(
+                "legal %s changed or blocked (valid %0b)", row.sprint(), row_out.valid));
+        end
+      end else check(!row_out.valid, "row command out of nothing");
+      if (col != null) begin
+        if (block_en && cviol) begin
+          check(!col_out.valid, $sformatf(
+                "violating %s (%s) not blocked", col.sprint(), rules_str(crules)));
+          if (col.dep && !col_out.valid) n_dep_blocked++;
+        end else begin
+          check(col_out == col_in, $sformatf(
+                "legal %s changed or blocked (valid %0b)", col.sprint(), col_out.valid));
+        end
+      end else check(!col_out.valid, "column command out of nothing");
+    end
+    any = rviol || cviol;
+    if (any) exp_irq_q.push_back(cyc);
+    if (!any && ord.size() != 0) n_legal += ord.size();
+    // CA parity: no inversion without an injection.
+    if (inject.en == 1'b0) check(par_inv == '0, "CA parity inverted without an injection");
+    @(posedge i_clk);
+    cyc++;
+    mnt_ack = 1'b0;
+  endtask
+
+  // Interrupt pulses against the expected violation cycles (0 to 2 cycles later).
+  always @(posedge i_clk) begin
+    if (rst_n && irq_cim === 1'b1) begin
+      n_irq++;
+      while (exp_irq_q.size() > 0 && exp_irq_q[0] < cyc - 2) begin
+        fail($sformatf("no o_irq_cim for the violation of cycle %0d", exp_irq_q[0]));
+        void'(exp_irq_q.pop_front());
+      end
+      if (exp_irq_q.size() > 0 && exp_irq_q[0] <= cyc) void'(exp_irq_q.pop_front());
+      else fail("o_irq_cim without a violation");
+    end else begin
+      while (exp_irq_q.size() > 0 && exp_irq_q[0] < cyc - 2) begin
+        fail($sformatf("no o_irq_cim for the violation of cycle %0d", exp_irq_q[0]));
+        void'(exp_irq_q.pop_front());
+      end
+    end
+    if (rst_n && wq_repend_valid === 1'b1) n_repend++;
+    if (rst_n && f_tim_copy_par === 1'b1) n_tcopy++;
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Traffic, recovery and the violation report
+  // -----------------------------------------------------------------------------------------
+  // A recovery request of the monitor, served when legal (or after 2000 cycles regardless).
+  int unsigned mnt_wait;
+
+  task automatic traffic_cycle(bit allow = 1'b1);
+    ard_cim_tb_cmd row;
+    ard_cim_tb_cmd col;
+    ard_cim_tb_cmd m;
+    bit            issued;
+    issued = 1'b0;
+    if (mnt_valid === 1'b1) begin
+      for (int p = 0; p < 4 && !issued; p++) begin
+        m = new(1'b0, cmd_e'(mnt_cmd.cmd), mnt_cmd.rank, mnt_cmd.bg, mnt_cmd.ba, mnt_cmd.row);
+        m.cyc   = cyc;
+        m.phase = p;
+        if (gen.is_legal(m) || mnt_wait > 2000) begin
+          n_mnt++;
+          mnt_wait = 0;
+          run_cycle(m, null, 1'b1);
+          issued = 1'b1;
+        end
+      end
+      if (!issued) mnt_wait++;
+    end
+    if (issued) return;
+    if (halt === 1'b1 || !allow) begin
+      // Only power-down and self-refresh exits go on while the monitor holds issue.
+      gen.legal_cycle(cyc, row, col, 1'b1, 1'b0);
+      if (row != null && row.cmd != CMD_PDX && row.cmd != CMD_SRX) row = null;
+      run_cycle(row, null);
+      return;
+    end
+    gen.legal_cycle(cyc, row, col);
+    run_cycle(row, col);
+  endtask
+
+  task automatic traffic(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) traffic_cycle();
+  endtask
+
+  // Waits until the monitor releases issue (recovery done).
+  task automatic wait_recovery();
+    int unsigned n;
+    n = 0;
+    repeat (3) traffic_cycle(1'b0);
+    while ((halt === 1'b1 || mnt_valid === 1'b1) && n < 6000) begin
+      traffic_cycle(1'b0);
+      n++;
+    end
+    check(halt !== 1'b1, "recovery did not release issue in 6000 cycles");
+  endtask
+
+  // CIM_VIOL_INFO against the first violation the reference saw since the last clear.
+  task automatic check_report(int unsigned plant_rule);
+    reg_data_t   vi;
+    reg_data_t   va;
+    int unsigned rule;
+    bit          ok;
+    string       what;
+    reg_read(REG_CIM_VIOL_INFO, vi);
+    reg_read(REG_CIM_VIOL_ADDR, va);
+    if (first_cmd == null) begin
+      fail($sformatf("planted %s: the reference saw no violation", rule_name(plant_rule)));
+      return;
+    end
+    rule = vi[VI_RULE_LSB+:8];
+    ok = 1'b0;
+    foreach (first_rules[i]) if (first_rules[i] == rule) ok = 1'b1;
+    if (rule == RULE_PAIR && first_pair) ok = 1'b1;
+    what = $sformatf(
+        "%s: VIOL_INFO %08h (rule %s) for %s (expected %s)",
+        rule_name(
+            plant_rule
+        ),
+        vi,
+        rule_name(
+            rule
+        ),
+        first_cmd.sprint(),
+        rules_str(
+            first_rules
+        )
+    );
+    check(vi[VI_VALID_BIT] && ok, {"rule of ", what});
+    if (vi[VI_VALID_BIT] && ok && rule != RULE_PAIR && plant_rule != RULE_SAME_PHASE) begin
+      check(
+          vi[VI_CMD_LSB+:4] == 4'(first_cmd.cmd) &&
+            vi[VI_RANK_LSB+:2] == 2'(first_cmd.rank) &&
+            (first_cmd.cmd == CMD_PREA || first_cmd.cmd == CMD_REF || first_cmd.cmd == CMD_ZQCS ||
+             first_cmd.cmd == CMD_ZQCL || first_cmd.cmd == CMD_PDE || first_cmd.cmd == CMD_PDX ||
+             first_cmd.cmd == CMD_SRE || first_cmd.cmd == CMD_SRX ||
+             vi[VI_BANK_LSB+:4] == 4'(first_cmd.bank())) &&
+            vi[VI_PHASE_LSB+:2] == 2'(first_cmd.phase) &&
+            vi[VI_COL_BIT] == first_cmd.col_slot && vi[VI_BLOCKED_BIT] == first_blocked,
+          {"command, rank, bank, phase, slot or blocked bit of ", what});
+      check(va[30:29] == 2'(first_cmd.rank), $sformatf(
+            "VIOL_ADDR %08h rank of %s", va, first_cmd.sprint()));
+    end
+    if (vi[VI_VALID_BIT] && ok) begin
+      if (block_en)
+        n_detected_blk[plant_rule] = n_detected_blk.exists(
+            plant_rule
+        ) ? n_detected_blk[plant_rule] + 1 : 1;
+      else n_detected[plant_rule] = n_detected.exists(plant_rule) ? n_detected[plant_rule] + 1 : 1;
+    end
+  endtask
+
+  // Lets every timing window expire, so that the reference and the monitor agree on the state
+  // whatever the monitor made of a flagged command, then closes the banks of `rank`.
+  task automatic settle(int unsigned rank);
+    ard_cim_tb_cmd p;
+    int unsigned   n;
+    n = (dcfg.rfc + dcfg.xs + dcfg.zqcl + 64) / 4;
+    repeat (n) run_cycle(null, null);
+    if (!gen.pd[rank] && !gen.sr[rank] && gen.usable(rank)) begin
+      p = new(1'b0, CMD_PREA, rank, 0, 0, 0);
+      p.cyc = cyc;
+      p.phase = 0;
+      run_cycle(p, null);
+      repeat (dcfg.rp / 4 + 2) run_cycle(null, null);
+    end
+  endtask
+
+  // One planted violation of `rule` (generator-driven): returns 1 if it was planted.
+  task automatic plant_one(int unsigned rule, output bit planted);
+    ard_cim_tb_cmd pc;
+    ard_cim_tb_cmd row;
+    ard_cim_tb_cmd col;
+    ard_cim_tb_cmd dep;
+    int unsigned   n;
+    int unsigned   rank;
+    planted = 1'b0;
+    clear_status();
+    gen.plant(rule, cyc);
+    n = 0;
+    pc = null;
+    while (pc == null && n < 4000) begin
+      if (block_en && (halt === 1'b1 || mnt_valid === 1'b1)) begin
+        traffic_cycle();
+      end else begin
+        pc = gen.plant_cycle(cyc);
+        if (pc == null) traffic_cycle();
+      end
+      n++;
+    end
+    if (pc == null) begin
+      gen.plant_rule = 0;
+      return;
+    end
+    planted = 1'b1;
+    rank = pc.rank;
+    // The planted command, with a dependent column command on a later phase when it is a
+    // blocked ACT (the column command finds the bank closed).
+    dep = null;
+    if (block_en && pc.cmd == CMD_ACT && !gen.open[pc.rank][pc.bank()] && pc.phase < 3) begin
+      dep = new(1'b1, CMD_RD, pc.rank, pc.bg, pc.ba, pc.row, 0);
+      dep.phase = pc.phase + 1;
+      dep.plant_rule = RULE_COL_CLOSED;
+      dep.dep = 1'b1;
+    end
+    if (pc.col_slot) run_cycle(null, pc);
+    else run_cycle(pc, dep);
+    if (block_en) n_planted_blk[rule] = n_planted_blk.exists(rule) ? n_planted_blk[rule] + 1 : 1;
+    else n_planted[rule] = n_planted.exists(rule) ? n_planted[rule] + 1 : 1;
+    // A later column command that depends on the blocked ACT (issued although the monitor
+    // halts issue: it stands for one already in the scheduler's pipeline).
+    if (block_en && pc.cmd == CMD_ACT && !gen.open[pc.rank][pc.bank()]) begin
+      repeat ((dcfg.rcd + 3) / 4) run_cycle(null, null);
+      dep = new(1'b1, CMD_RD, pc.rank, pc.bg, pc.ba, pc.row, 0);
+      dep.phase = 0;
+      dep.plant_rule = RULE_COL_CLOSED;
+      dep.dep = 1'b1;
+      run_cycle(null, dep);
+    end
+    repeat (3) run_cycle(null, null);
+    check_report(rule);
+    if (block_en) wait_recovery();
+    else settle(rank);
+  endtask
+
+  // Planted violations that the testbench builds itself.
+  task automatic plant_direct(int unsigned rule, output bit planted);
+    ard_cim_tb_cmd row;
+    ard_cim_tb_cmd col;
+    int unsigned   n;
+    planted = 1'b0;
+    clear_status();
+    n = 0;
+    while (!planted && n < 4000) begin
+      n++;
+      if (halt === 1'b1 || mnt_valid === 1'b1) begin
+        traffic_cycle();
+        continue;
+      end
+      gen.legal_cycle(cyc, row, col);
+      case (rule)
+        RULE_SAME_PHASE: begin
+          // A legal row and a legal column command on one phase.
+          if (row == null || col == null || row.phase > col.phase) begin
+            run_cycle(row, col);
+            continue;
+          end
+          col.phase = row.phase;
+          if (!gen.is_legal(col)) begin
+            run_cycle(row, null);
+            continue;
+          end
+          col.plant_rule = 0;
+          run_cycle(row, col, 1'b0, 1'b1);
+          planted = 1'b1;
+        end
+        RULE_CMD_CODE: begin
+          // A column command in the row slot.
+          if (col == null) begin
+            run_cycle(row, null);
+            continue;
+          end
+          col.col_slot = 1'b0;
+          col.plant_rule = RULE_CMD_CODE;
+          run_cycle(col, null);
+          planted = 1'b1;
+        end
+        RULE_PRE_IDLE: begin
+          ard_cim_tb_cmd p;
+          p = null;
+          for (int b = 0; b < 16 && p == null; b++) begin
+            p = new(1'b0, CMD_PRE, gen.focus, b / 4, b % 4, 0);
+            p.cyc = cyc;
+            p.phase = 0;
+            if (gen.open[gen.focus][b] || !gen.is_legal(p)) p = null;
+          end
+          if (p == null) begin
+            run_cycle(row, col);
+            continue;
+          end
+          p.plant_rule = RULE_PRE_IDLE;
+          run_cycle(p, null);
+          planted = 1'b1;
+        end
+        RULE_RANK_EN: begin
+          ard_cim_tb_cmd p;
+          p = new(1'b0, CMD_ACT, (NR < MAX_RANKS) ? NR : NR - 1, 0, 0, 5);
+          p.cyc = cyc;
+          p.phase = 0;
+          p.plant_rule = RULE_RANK_EN;
+          run_cycle(p, null);
+          planted = 1'b1;
+        end
+        default: begin
+          run_cycle(row, col);
+        end
+      endcase
+    end
+    if (!planted) return;
+    if (block_en) n_planted_blk[rule] = n_planted_blk.exists(rule) ? n_planted_blk[rule] + 1 : 1;
+    else n_planted[rule] = n_planted.exists(rule) ? n_planted[rule] + 1 : 1;
+    repeat (3) run_cycle(null, null);
+    check_report(rule);
+    if (block_en) wait_recovery();
+    else settle(gen.focus);
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Injections
+  // -----------------------------------------------------------------------------------------
+  // CA parity inversion of the n-th command of kind k: o_par_inv on exactly its phase.
+  task automatic par_inject(cmd_e k, int unsigned nth);
+    reg_data_t sel;
+    int unsigned seen;
+    int unsigned hits;
+    int unsigned wrong;
+    ard_cim_tb_cmd row;
+    ard_cim_tb_cmd col;
+    sel = '0;
+    sel[IS_CMD_LSB+:4] = 4'(k);
+    sel[IS_N_LSB+:8]   = 8'(nth - 1);
+    reg_write(REG_CIM_INJ_SEL, sel);
+    inject      = '0;
+    inject.en   = 1'b1;
+    inject.kind = INJ_CA_PARITY;
+    inject.once = 1'b1;
+    reg_write(REG_INJ_CTRL, '0);
+    seen  = 0;
+    hits  = 0;
+    wrong = 0;
+    case (k)
+      CMD_REF:  gen.boost = ard_cim_tb_gen::INT_REF;
+      CMD_MRS:  gen.boost = ard_cim_tb_gen::INT_MRS;
+      CMD_ZQCS: gen.boost = ard_cim_tb_gen::INT_ZQCS;
+      default:  gen.boost = ard_cim_tb_gen::INT_NONE;
+    endcase
+    for (int i = 0; i < 8000 && seen < nth + 2; i++) begin
+      if (mnt_valid === 1'b1 || halt === 1'b1) begin
+        traffic_cycle();
+        continue;
+      end
+      gen.legal_cycle(cyc, row, col);
+      @(negedge i_clk);
+      row_in = (row != null) ? row.to_row() : '0;
+      col_in = (col != null) ? col.to_col() : '0;
+      #1;
+      for (int p = 0; p < 4; p++) begin
+        bit is_k;
+        is_k = (row != null && row.phase == p && row.cmd == k) ||
+               (col != null && col.phase == p && col.cmd == k);
+        if (is_k) seen++;
+        if (par_inv[p]) begin
+          if (is_k && seen == nth) hits++;
+          else wrong++;
+        end
+      end
+      if (row != null) begin
+        row.cyc = cyc;
+        gen.apply(row);
+        gen.done(row);
+        void'(refm_apply(row));
+      end
+      if (col != null) begin
+        col.cyc = cyc;
+        gen.apply(col);
+        void'(refm_apply(col));
+      end
+      @(posedge i_clk);
+      cyc++;
+    end
+    inject = '0;
+    gen.boost = ard_cim_tb_gen::INT_NONE;
+    reg_write(REG_INJ_CTRL, '0);
+    if (seen >= nth) begin
+      n_par_inj[k.name()] = hits;
+      check(hits == 1 && wrong == 0, $sformatf(
+            "CA parity injection on %s #%0d: %0d on it, %0d elsewhere", k.name(), nth, hits, wrong
+            ));
+    end else begin
+      o_missing++;
+      $display("NOT RUN (%s): CA parity injection on %s: only %0d such commands", NAME, k.name(),
+               seen);
+    end
+  endtask
+
+  function automatic bit refm_apply(ard_cim_tb_cmd c);
+    int unsigned rules[$];
+    refm.check(c, rules);
+    if (rules.size() != 0)
+      fail($sformatf("injection traffic: %s is %s", c.sprint(), rules_str(rules)));
+    return rules.size() == 0;
+  endfunction
+
+  // Timing-copy parity error: flip one parity bit of the copy.
+  task automatic tcopy_inject(int unsigned bit_idx);
+    reg_data_t st;
+    int unsigned n0;
+    n0 = n_tcopy;
+    clear_status();
+    reg_write(REG_CIM_INJ_XOR, reg_data_t'(bit_idx));
+    inject      = '0;
+    inject.en   = 1'b1;
+    inject.kind = INJ_TIMING_PARITY;
+    inject.once = 1'b1;
+    reg_write(REG_INJ_CTRL, '0);
+    repeat (20) idle_cycle();
+    reg_read(REG_CIM_STATUS, st);
+    check(n_tcopy > n0 && st[CIM_ST_TCOPY_PAR_BIT], $sformatf(
+          "timing-copy parity error (bit %0d): fault pulses %0d, CIM_STATUS %08h",
+          bit_idx,
+          n_tcopy - n0,
+          st
+          ));
+    inject = '0;
+    reg_write(REG_INJ_CTRL, '0);
+  endtask
+
+  // -----------------------------------------------------------------------------------------
+  // Sequence
+  // -----------------------------------------------------------------------------------------
+  int unsigned gen_rules[$] = '{
+      RULE_ACT_OPEN, RULE_COL_CLOSED, RULE_COL_ROW, RULE_IDLE_OPEN, RULE_PD_STATE,
+      RULE_SR_STATE, RULE_TRCD, RULE_TRP, RULE_TRAS, RULE_TRC, RULE_TRTP, RULE_TWR,
+      RULE_TCCD_S, RULE_TCCD_L, RULE_TRRD_S, RULE_TRRD_L, RULE_TWTR_S, RULE_TWTR_L, RULE_TFAW,
+      RULE_TRFC, RULE_TXP, RULE_TXS, RULE_TMRD, RULE_TMOD, RULE_TZQ, RULE_BUS, RULE_TCKE,
+      RULE_PDEN
+  };
+  int unsigned direct_rules[$] = '{RULE_SAME_PHASE, RULE_CMD_CODE, RULE_PRE_IDLE, RULE_RANK_EN};
+
+  initial begin
+    bit planted;
+    int unsigned rounds;
+    reg_data_t rv;
+    reg_data_t rv2;
+    o_done       = 1'b0;
+    o_fail       = 0;
+    o_missing    = 0;
+    rst_n        = 1'b0;
+    reg_wr_valid = 1'b0;
+    reg_wr_addr  = '0;
+    reg_wr_data  = '0;
+    reg_wr_strb  = '0;
+    ureg_addr    = '0;
+    inject       = '0;
+    row_in       = '0;
+    col_in       = '0;
+    alert_n      = '1;
+    mnt_ack      = 1'b0;
+    cyc          = 0;
+    mnt_wait     = 0;
+    n_fail_print = 0;
+    first_cmd    = null;
+    // Wait for the seed from the top.
+    @(posedge i_clk);
+    dcfg = new(NR, CFG.NUM_DQ, CFG.DEV_W);
+    if (i_seed > 1) dcfg.randomize_legal(i_seed);
+    dcfg.ca_parity_en = i_seed % 3 == 2;
+    dcfg.wr_crc_en    = i_seed % 2 == 0;
+    dcfg.gear_down_en = i_seed % 4 == 3;
+    dcfg.set_dfi_latencies();
+    $display("tb_cim %s seed %0d: %s", NAME, i_seed, dcfg.sprint());
+    gen  = new(dcfg, NR, i_seed);
+    refm = new(dcfg, NR);
+    repeat (8) @(posedge i_clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge i_clk);
+    program_timing(MAX_RANKS'((1 << NR) - 1));
+    set_ctrl(1'b0, 1'b0);
+    clear_status();
+
+    // ---- Legal traffic: nothing flagged, nothing changed ------------------------------------
+    traffic(5000);
+    check(n_viol_cmds == 0 && n_legal > 2000, $sformatf(
+          "legal traffic: %0d commands, %0d violating", n_legal, n_viol_cmds));
+    reg_read(REG_CIM_STATUS, rv);
+    reg_read(REG_CIM_VIOL_COUNT, rv2);
+    check(rv == '0 && rv2 == '0, "legal traffic: CIM_STATUS and CIM_VIOL_COUNT stay 0");
+
+    // ---- Planted violations: flag only, then with blocking ----------------------------------
+    rounds = 2;
+    for (int blk = 0; blk < 2; blk++) begin
+      set_ctrl(blk[0], 1'b0);
+      for (int k = 0; k < int'(rounds); k++) begin
+        foreach (gen_rules[i]) begin
+          plant_one(gen_rules[i], planted);
+          traffic(50);
+        end
+        foreach (direct_rules[i]) begin
+          if (direct_rules[i] == RULE_RANK_EN) continue;
+          if (direct_rules[i] == RULE_PRE_IDLE) set_ctrl(blk[0], 1'b1);
+          plant_direct(direct_rules[i], planted);
+          if (direct_rules[i] == RULE_PRE_IDLE) set_ctrl(blk[0], 1'b0);
+          traffic(50);
+        end
+        if (dcfg.gear_down_en) plant_one(RULE_GEAR_DOWN, planted);
+      end
+    end
+    // ---- Rank not populated ---------------------------------------------------------------
+    if (NR == MAX_RANKS) begin
+      // Close rank NR - 1, then take it out of rank_en.
+      gen.no_maint = 1'b1;
+      set_ctrl(1'b0, 1'b0);
+      for (
+          int i = 0; i < 3000 && (gen.pd[NR-1] || gen.sr[NR-1] || gen.intent[NR-1] != 0); i++
+      ) begin
+        traffic_cycle();
+      end
+      settle(NR - 1);
+      gen.rank_en[NR-1]  = 1'b0;
+      refm.rank_en[NR-1] = 1'b0;
+      program_timing(gen.rank_en);
+      gen.no_maint = 1'b0;
+    end
+    for (int blk = 0; blk < 2; blk++) begin
+      set_ctrl(blk[0], 1'b0);
+      plant_direct(RULE_RANK_EN, planted);
+      traffic(50);
+    end
+    set_ctrl(1'b0, 1'b0);
+    clear_status();
+    traffic(1000);
+    reg_read(REG_CIM_VIOL_COUNT, rv);
+    reg_read(REG_CIM_BLOCK_COUNT, rv2);
+    check(rv == n_viol_cmds, $sformatf(
+          "CIM_VIOL_COUNT %0d, the reference found %0d violating commands", rv, n_viol_cmds));
+    check(rv2 == n_blocked_exp, $sformatf(
+          "CIM_BLOCK_COUNT %0d, the reference expects %0d blocked commands", rv2, n_blocked_exp));
+
+    // ---- CA parity injection on every command kind ------------------------------------------
+    begin
+      cmd_e kinds[$] = '{
+          CMD_ACT,
+          CMD_PRE,
+          CMD_RD,
+          CMD_WR,
+          CMD_RDA,
+          CMD_WRA,
+          CMD_REF,
+          CMD_MRS,
+          CMD_ZQCS,
+          CMD_PREA
+      };
+      foreach (kinds[i]) par_inject(kinds[i], 1 + i % 3);
+    end
+
+    // ---- Counters against the reference -----------------------------------------------------
+    traffic(200);
+
+    // ---- Timing-copy parity -----------------------------------------------------------------
+    tcopy_inject(0);
+    tcopy_inject(5);
+    repeat (4) idle_cycle();
+    o_done = 1'b1;
+  end
+
+  // Summary, printed by the top after o_done.
+  function automatic void report();
+    int unsigned k;
+    $display("tb_cim %s: %0d commands (%0d legal, %0d violating, %0d expected blocked), %0d", NAME,
+             n_cmds, n_legal, n_viol_cmds, n_blocked_exp, n_irq);
+    $display(
+        "tb_cim %s: interrupt pulses %0d, recovery commands %0d, writes re-pended %0d, dependent column commands blocked %0d",
+        NAME, n_irq, n_mnt, n_repend, n_dep_blocked);
+    $display("tb_cim %s: per rule: planted/reported (flag only)  planted/reported (blocking)",
+             NAME);
+    for (int unsigned r = 1; r < 40; r++) begin
+      if (!n_planted.exists(r) && !n_planted_blk.exists(r)) continue;
+      $display("  %-16s %3d / %3d    %3d / %3d", rule_name(r), n_planted.exists(r
+               ) ? n_planted[r] : 0, n_detected.exists(r) ? n_detected[r] : 0, n_planted_blk.exists(
+               r) ? n_planted_blk[r] : 0, n_detected_blk.exists(r) ? n_detected_blk[r] : 0);
+    end
+    foreach (n_par_inj[s]) $display("  CA parity injection on %s: %0d", s, n_par_inj[s]);
+    $display("tb_cim %s: %0d checks, %0d failed, %0d not run", NAME, n_checks, o_fail, o_missing);
+  endfunction
+
+  // Rules that were never planted are checks that did not run.
+  function automatic void count_missing();
+    foreach (gen_rules[i]) begin
+      if (!n_planted.exists(gen_rules[i])) begin
+        o_missing++;
+        $display("NOT RUN (%s): %s never planted with checking only", NAME, rule_name(gen_rules[i]
+                 ));
+      end
+      if (!n_planted_blk.exists(gen_rules[i])) begin
+        o_missing++;
+        $display("NOT RUN (%s): %s never planted with blocking", NAME, rule_name(gen_rules[i]));
+      end
+    end
+    foreach (direct_rules[i]) begin
+      if (!n_planted.exists(direct_rules[i]) || !n_planted_blk.exists(direct_rules[i])) begin
+        o_missing++;
+        $display("NOT RUN (%s): %s not planted in both modes", NAME, rule_name(direct_rules[i]));
+      end
+    end
+    if (n_tcopy == 0) o_missing++;
+  endfunction
+
+endmodule
