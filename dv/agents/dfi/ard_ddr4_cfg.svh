@@ -52,8 +52,32 @@ class ard_ddr4_cfg;
   int unsigned num_ranks;
   int unsigned num_dq;
   int unsigned dev_w;
-  // tREFI overdue check (9 x tREFI without REF); off until the refresh manager exists
+  // Refresh rules (ard_ddr4_rank::check_refi); off until the refresh manager exists. The debt
+  // of a rank (refreshes due by elapsed time outside self-refresh, less refreshes issued) must
+  // stay within [-8, 8] tREFI of the 1x mode; self-refresh stops the clock of the debt, so the
+  // refreshes postponed before SRE and those due after SRX count together. With refresh_loss a
+  // rank that goes beyond the limit loses its data.
   bit          check_refresh;
+  bit          refresh_loss;
+  // Fine granularity refresh: 1, 2 or 4 (tRFC1/2/4, tREFI, /2, /4); with fgr_from_mr the mode
+  // comes from the MR3 the rank received (A8:A6), else from fgr_mode.
+  int unsigned fgr_mode;
+  bit          fgr_from_mr;
+  int unsigned rfc2;
+  int unsigned rfc4;
+  // Power states: DLL lock after SRX (tXSDLL) and after a DLL reset; ZQ calibration required
+  // between SRX and the next column command (check_zq_after_srx).
+  int unsigned dllk;
+  bit          check_zq_after_srx;
+  // Initialization (JESD79-4 power-up): with init_skip the DRAM counts as initialized outside
+  // the controller (no checks); otherwise RESET_n low for t_reset_l, CKE high t_cke_wait after
+  // RESET_n rises, tXPR to the first MRS, MR3, MR6, MR5, MR4, MR2, MR1, MR0, ZQCL and tZQinit,
+  // tDLLK from the DLL reset to the first read; any other command before that is a violation.
+  bit          init_skip;
+  int unsigned t_reset_l;        // nCK (200 us at power-up)
+  int unsigned t_cke_wait;       // nCK (500 us)
+  int unsigned xpr;              // tXPR = max(5 nCK, tRFC1 + 10 ns)
+  int unsigned zqinit;           // tZQinit
   // ALERT_n figures of the model (DDR4-3200 ranges in the test plan)
   int unsigned par_alert_on;     // tPAR_ALERT_ON beyond PL
   int unsigned par_alert_pw;     // tPAR_ALERT_PW
@@ -126,6 +150,18 @@ class ard_ddr4_cfg;
     wr_crc_en      = 1'b0;
     gear_down_en   = 1'b0;
     check_refresh  = 1'b0;
+    refresh_loss   = 1'b1;
+    fgr_mode       = 1;
+    fgr_from_mr    = 1'b0;
+    rfc2           = 416;   // 8 Gb: 260 ns
+    rfc4           = 256;   // 8 Gb: 160 ns
+    dllk           = 1024;  // DDR4-3200
+    check_zq_after_srx = 1'b0;
+    init_skip      = 1'b1;
+    t_reset_l      = 320000;
+    t_cke_wait     = 800000;
+    xpr            = 576;
+    zqinit         = 1024;
     par_alert_on   = 10;
     par_alert_pw   = 128;
     crc_alert_lat  = 8;

@@ -69,6 +69,7 @@ class ard_ddr4_model #(
   virtual ard_dfi_if #(NUM_RANKS, NUM_PINS) vif;
   ard_ddr4_cfg  cfg;
   ard_ddr4_rank rk[NUM_RANKS];
+  ard_ddr4_init ini[NUM_RANKS];
 
   bit           active = 1'b1;        // 0: the bus is not checked (e.g. controller in reset)
   bit           soft_errors = 1'b0;   // 1: violations printed with $display, not $error
@@ -93,6 +94,9 @@ class ard_ddr4_model #(
   int unsigned  n_inj_effects;        // device actions that differ from the controller's intent
   int unsigned  n_row_copy;           // ACT to an open bank (open row copied over the new row)
   int unsigned  n_data_faults;        // data faults applied
+  int unsigned  n_lost_lines;         // lines lost by ranks that missed their refresh
+  int unsigned  n_wr_bus_err;         // write bursts received with an injected transmission error
+  int unsigned  n_crc_alert_on_crc;   // CRC alerts low while a later write's CRC beats move
   int unsigned  rd_data_phases;
   int unsigned  wr_data_phases;       // CRC beats excluded
   // Last command (coverage)
@@ -149,6 +153,11 @@ class ard_ddr4_model #(
   local logic [PHASE_W-1:0] ret_data[longint];
   local longint      ret_pend_valid[$];         // phases of the next valid, for the latency
   local fault_t      faults[$];
+  local bit          clk_dis_prev;
+  local longint      t_clk_on;
+  local int unsigned wr_bus_left;
+  local int unsigned wr_bus_pin;
+  local int unsigned wr_bus_beat;
   local int unsigned ca_inj_left;
   local int unsigned ca_inj_npins;
   local bit [23:0]   ca_inj_mask;
@@ -185,6 +194,7 @@ class ard_ddr4_model #(
     this.cfg = cfg;
     for (int r = 0; r < NUM_RANKS; r++) begin
       rk[r] = new(cfg, r);
+      ini[r] = new(cfg, r);
       if (r == 0) busc = new(cfg);
       par_ignore_end[r] = NEVER;
       par_close_pend[r] = 1'b0;
@@ -234,6 +244,32 @@ class ard_ddr4_model #(
     while (rk[r].viol_q.size() > 0) viol(rk[r].viol_q.pop_front());
   endfunction
 
+  local function void drain_init(int unsigned r);
+    while (ini[r].viol_q.size() > 0) viol(ini[r].viol_q.pop_front());
+  endfunction
+
+  // DRAM clock stop (dfi_dram_clk_disable): only in self-refresh, tCKSRE after SRE and tCKSRX
+  // before SRX; no command while the clock is stopped.
+  local function void check_clock(longint t);
+    bit dis;
+    dis = vif.dfi_dram_clk_disable === 1'b1;
+    if (dis && !clk_dis_prev) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (!rk[r].in_sr) begin
+          viol($sformatf("CLK: rank %0d nCK %0d: DRAM clock stopped outside self-refresh", r, t));
+        end else if (t < rk[r].t_cke + longint'(cfg.cksre)) begin
+          viol($sformatf(
+               "tCKSRE: rank %0d nCK %0d: clock stopped %0d nCK after SRE", r, t, t - rk[r].t_cke));
+        end
+      end
+    end
+    if (!dis && clk_dis_prev) t_clk_on = t;
+    if (dis && vif.dfi_cs_n !== '1) begin
+      viol($sformatf("CLK: nCK %0d: command while the DRAM clock is stopped", t));
+    end
+    clk_dis_prev = dis;
+  endfunction
+
   function int unsigned count(string rule);
     return err_count.exists(rule) ? err_count[rule] : 0;
   endfunction
@@ -252,6 +288,12 @@ class ard_ddr4_model #(
              rd_data_phases, wr_data_phases, n_alert, n_par_err, n_crc_err);
     $display("DDR4 model: CA errors %0d, device effects %0d, row copies %0d, data faults %0d",
              n_ca_inj, n_inj_effects, n_row_copy, n_data_faults);
+    if (n_lost_lines != 0) $display("DDR4 model: lines lost to missed refresh %0d", n_lost_lines);
+    if (n_wr_bus_err != 0) begin
+      $display(
+          "DDR4 model: write bursts with a transmission error %0d, CRC alerts during CRC beats %0d",
+          n_wr_bus_err, n_crc_alert_on_crc);
+    end
     if (n_ca_inj != 0) begin
       $display("DDR4 model: CA errors caught by parity %0d; by command/pins:", n_ca_inj_det);
       if (n_ca_inj_by.first(rule)) begin
@@ -386,18 +428,9 @@ class ard_ddr4_model #(
     endcase
   endfunction
 
-  // Pin group of one CA pin for the coverage (test plan, "Cover points"): 0 A0..A9, 1 A10,
-  // 2 A11..A13, 3 A14..A16, 4 A17, 5 BA, 6 BG, 7 ACT_n, 8 PAR.
+  // Pin group of one CA pin for the coverage (ddr4_ca_pin_group).
   static function int unsigned ca_pin_group(int unsigned pin);
-    if (pin <= 9) return 0;
-    if (pin == 10) return 1;
-    if (pin <= 13) return 2;
-    if (pin <= 16) return 3;
-    if (pin == 17) return 4;
-    if (pin <= 19) return 5;
-    if (pin <= 21) return 6;
-    if (pin == 22) return 7;
-    return 8;
+    return ddr4_ca_pin_group(pin);
   endfunction
 
   // Flips `n_pins` random pins (0 or 24 and above: all pins) of the next `count` commands that
@@ -445,9 +478,18 @@ class ard_ddr4_model #(
     faults.push_back(f);
   endfunction
 
+  // Transmission error on write data: the next `count` write bursts arrive at the device with
+  // pin `pin` flipped on beat `beat` (0..9; 8 and 9 are the CRC beats), before the CRC check.
+  function void inject_wr_bus_error(int unsigned pin, int unsigned beat, int unsigned count = 1);
+    wr_bus_pin  = pin;
+    wr_bus_beat = beat;
+    wr_bus_left = count;
+  endfunction
+
   function void clear_faults();
     faults.delete();
     ca_inj_left = 0;
+    wr_bus_left = 0;
   endfunction
 
   // The pins to flip on command c of rank r (sent as `clean` at nCK t), or 0.
@@ -551,6 +593,11 @@ class ard_ddr4_model #(
 
   function void release_alert();
     alert_forced = 1'b0;
+  endfunction
+
+  // Restarts the refresh debt of every rank now (see ard_ddr4_rank::restart_refresh).
+  function void restart_refresh();
+    for (int r = 0; r < NUM_RANKS; r++) rk[r].restart_refresh(cyc * 4);
   endfunction
 
   // Drops the data bursts in flight (controller reset under traffic); the DRAM keeps its state.
@@ -702,7 +749,13 @@ class ard_ddr4_model #(
       end
       D4_SRE:         rk[r].do_cke_low(1'b1, t);
       D4_PDE:         rk[r].do_cke_low(1'b0, t);
-      D4_SRX, D4_PDX: rk[r].do_cke_high(t);
+      D4_SRX, D4_PDX: begin
+        if (c == D4_SRX && t_clk_on != 0 && t < t_clk_on + longint'(cfg.cksrx)) begin
+          viol($sformatf("tCKSRX: rank %0d nCK %0d: SRX %0d nCK after the clock restarted", r, t,
+                         t - t_clk_on));
+        end
+        rk[r].do_cke_high(t);
+      end
       D4_NOP:         ;
       D4_RFU:         viol($sformatf("STATE: rank %0d nCK %0d: reserved command code", r, t));
       default: begin
@@ -710,11 +763,30 @@ class ard_ddr4_model #(
       end
     endcase
     drain_rank(r);
+    if (c != D4_DES && c != D4_NOP && c != D4_PDE && c != D4_PDX && c != D4_SRE &&
+        c != D4_SRX) begin
+      ini[r].command(c, (bg % 2) * 4 + ba, ca[17:0], t);
+      if (c == D4_ZQCL && ini[r].state == ard_ddr4_init::ST_DONE && ini[r].t_zq_done > t) begin
+        rk[r].t_zq_end = ini[r].t_zq_done;
+      end
+      drain_init(r);
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Device side (the command as the DRAM sees it)
   // ---------------------------------------------------------------------------------------------
+  // A rank that missed its refresh loses every stored line (they read back as never written).
+  local function void lose_rank(int unsigned r);
+    bit [31:0] k;
+    bit [31:0] gone[$];
+    if (mem.first(k)) begin
+      do if (k[30:29] == 2'(r)) gone.push_back(k); while (mem.next(k));
+    end
+    foreach (gone[i]) mem.delete(gone[i]);
+    n_lost_lines += gone.size();
+  endfunction
+
   // ACT to an open bank: the open row is written over the newly opened one.
   local function void row_copy(int unsigned r, int unsigned b, int unsigned from, int unsigned to);
     bit [31:0] src;
@@ -881,11 +953,25 @@ class ard_ddr4_model #(
     burst_t    old;
     int unsigned pin;
     bad = '0;
+    if (wr_bus_left > 0 && !x.bad) begin
+      // Transmission error on the data pins: the device receives the flipped bit.
+      x.beats[wr_bus_beat*NUM_PINS+wr_bus_pin] ^= 1'b1;
+      wr_bus_left--;
+      n_wr_bus_err++;
+    end
     if (cfg.wr_crc_en && !x.bad) begin
       bad = crc_check(x.beats);
       if (bad != 0) begin
         n_crc_err++;
         start_alert(t + 1 + cfg.crc_alert_lat, cfg.crc_alert_pw);
+        // The corner case of the test plan: ALERT_n low while a later write's CRC beats move.
+        for (int i = 1; i < wrq.size(); i++) begin
+          if (wrq[i].nph == 5 && wrq[i].t_en + 4 >= t + 1 + cfg.crc_alert_lat &&
+              wrq[i].t_en + 4 < t + 1 + cfg.crc_alert_lat + cfg.crc_alert_pw) begin
+            n_crc_alert_on_crc++;
+            break;
+          end
+        end
         if (crc_err_fatal) begin
           viol($sformatf("WR_CRC: nCK %0d: write CRC error, devices %b", t, bad));
         end
@@ -973,6 +1059,11 @@ class ard_ddr4_model #(
       pk          = cke_prev[r];
       cke_prev[r] = ck;
       if (!pk && !ck) continue;
+      if (pk != ck && ini[r].cke(ck, t)) begin
+        // CKE of the power-up sequence (not a power-down or self-refresh transition).
+        drain_init(r);
+        continue;
+      end
       if (pk && ck && !cs) continue;
       if (pk && ck) c = decode(ca);
       else if (pk) c = !cs ? D4_PDE : (decode(ca) == D4_REF ? D4_SRE : D4_DES);
@@ -1007,6 +1098,10 @@ class ard_ddr4_model #(
       for (int r = 0; r < NUM_RANKS; r++) cke_prev[r] = vif.dfi_cke[3][r];
       return;
     end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      ini[r].reset_n(vif.dfi_reset_n == '1, tb);
+      drain_init(r);
+    end
     if (vif.dfi_reset_n != '1) begin
       if (!reset_seen) dram_reset();
       reset_seen = 1'b1;
@@ -1014,6 +1109,10 @@ class ard_ddr4_model #(
     end
     reset_seen = 1'b0;
     check_dfi_protocol();
+    check_clock(tb);
+    if (!cfg.init_skip && vif.dfi_init_complete !== 1'b1 && vif.dfi_cs_n !== '1) begin
+      viol($sformatf("DFI_INIT: nCK %0d: command before dfi_init_complete", tb));
+    end
     for (int unsigned p = 0; p < 4; p++) begin
       phase_commands(p, tb + p);
       rd_enable(p, tb + p);
@@ -1022,6 +1121,10 @@ class ard_ddr4_model #(
     for (int r = 0; r < NUM_RANKS; r++) begin
       rk[r].check_refi(tb);
       drain_rank(r);
+      if (rk[r].lost) begin
+        lose_rank(r);
+        rk[r].lost = 1'b0;
+      end
     end
   endfunction
 

@@ -40,6 +40,14 @@ class ard_ddr4_rank;
   longint      t_cke;          // last CKE change
   bit          in_pd;
   bit          in_sr;
+  // Refresh debt in quarters of a 1x refresh (a REF in mode 1x/2x/4x pays 4/2/1)
+  longint      ref_acc;        // time outside self-refresh since the start
+  longint      t_ref_acc;      // time of the last accrual
+  longint      ref_paid_q;
+  bit          ref_over;       // beyond the postponement limit (reported once)
+  bit          lost;           // the rank lost its data (the model clears it)
+  longint      t_xsdll_end;
+  bit          need_zq;
   // Mode registers as written by MRS (MR0..MR7)
   bit [17:0]   mr[8];
 
@@ -77,6 +85,55 @@ class ard_ddr4_rank;
     t_cke      = NEVER;
     in_pd      = 1'b0;
     in_sr      = 1'b0;
+    ref_acc    = 0;
+    t_ref_acc  = NEVER;
+    ref_paid_q = 0;
+    ref_over   = 1'b0;
+    lost       = 1'b0;
+    t_xsdll_end = NEVER;
+    need_zq    = 1'b0;
+  endfunction
+
+  // Restarts the refresh debt at t (a test that turns check_refresh on after earlier REFs).
+  function void restart_refresh(longint t);
+    ref_acc    = 0;
+    t_ref_acc  = t;
+    ref_paid_q = 0;
+    ref_over   = 1'b0;
+  endfunction
+
+  // Fine granularity refresh mode (1, 2 or 4).
+  function int unsigned fgr();
+    if (cfg.fgr_from_mr) begin
+      case (mr[3][8:6])
+        3'b001, 3'b101: return 2;
+        3'b010, 3'b110: return 4;
+        default:        return 1;
+      endcase
+    end
+    return (cfg.fgr_mode == 2 || cfg.fgr_mode == 4) ? cfg.fgr_mode : 1;
+  endfunction
+
+  function int unsigned trfc();
+    case (fgr())
+      2:       return cfg.rfc2;
+      4:       return cfg.rfc4;
+      default: return cfg.rfc;
+    endcase
+  endfunction
+
+  // Refresh debt at t, in 1x refreshes times 4 (positive: postponed).
+  function longint debt_q(longint t);
+    longint acc;
+    acc = ref_acc;
+    if (!in_sr && t_ref_acc != NEVER && t > t_ref_acc) acc += t - t_ref_acc;
+    return (acc * 4) / longint'(cfg.refi) - ref_paid_q;
+  endfunction
+
+  local function void accrue(longint t);
+    if (t_ref_acc == NEVER) t_ref_acc = t;
+    if (!in_sr && t > t_ref_acc) ref_acc += t - t_ref_acc;
+    t_ref_acc = t;
   endfunction
 
   local function void viol(string rule, string text, longint t);
@@ -152,6 +209,11 @@ class ard_ddr4_rank;
     longint wr_end;
     longint t_ap;
     rank_checks(t, name, 1'b0);
+    if (!is_wr) need(t, t_xsdll_end, 0, "tXSDLL", {name, " before the DLL locked after SRX"});
+    if (cfg.check_zq_after_srx && need_zq) begin
+      viol("ZQ", {name, " without ZQ calibration after self-refresh exit"}, t);
+      need_zq = 1'b0;
+    end
     if (!open[b]) viol("STATE", $sformatf("%s to closed bank %0d", name, b), t);
     else need(t, t_act[b], longint'(cfg.rcd) - longint'(cfg.al), "tRCD", {name, " after ACT"});
     need(t, t_col_bg[bg], cfg.ccd_l, "tCCD_L", {name, " after a column command of the BG"});
@@ -196,8 +258,11 @@ class ard_ddr4_rank;
   function void do_ref(longint t);
     rank_checks(t, "REF", 1'b0);
     idle_checks(t, "REF");
-    t_ref_end  = t + cfg.rfc;
+    accrue(t);
+    t_ref_end  = t + trfc();
     t_last_ref = t;
+    ref_paid_q += 4 / fgr();
+    if (cfg.check_refresh && debt_q(t) < -32) viol("tREFI", "more than 8 refreshes pulled in", t);
   endfunction
 
   function void do_mrs(int bg, int ba, bit [17:0] op, longint t);
@@ -211,6 +276,7 @@ class ard_ddr4_rank;
     rank_checks(t, long_cal ? "ZQCL" : "ZQCS", 1'b0);
     idle_checks(t, long_cal ? "ZQCL" : "ZQCS");
     t_zq_end = t + (long_cal ? cfg.zqcl : cfg.zqcs);
+    need_zq  = 1'b0;
   endfunction
 
   // CKE falling with REF (self-refresh) or with DES (power-down).
@@ -219,6 +285,7 @@ class ard_ddr4_rank;
     if (self_refresh) begin
       rank_checks(t, "SRE", 1'b0);
       idle_checks(t, "SRE");
+      accrue(t);
       in_sr = 1'b1;
     end else begin
       // Power-down entry after the read and write bursts (tRDPDEN, tWRPDEN).
@@ -234,22 +301,37 @@ class ard_ddr4_rank;
   function void do_cke_high(longint t);
     if (in_sr) begin
       need(t, t_cke, cfg.cke + 1, "tCKE", "SRX after SRE (tCKESR)");
+      accrue(t);
       in_sr      = 1'b0;
       t_xs_end   = t + cfg.xs;
+      t_xsdll_end = t + cfg.dllk;
       t_last_ref = t;
+      need_zq    = 1'b1;
     end else begin
       need(t, t_cke, cfg.cke, "tCKE", "PDX after PDE");
+      if (in_pd && t > t_cke + 9 * longint'(cfg.refi)) begin
+        viol("tPD", "power-down longer than 9 x tREFI", t);
+      end
       t_xp_end = t + cfg.xp;
     end
     in_pd = 1'b0;
     t_cke = t;
   endfunction
 
-  // Refresh overdue: 9 x tREFI (eight postponed refreshes) without REF outside self-refresh.
+  // Refresh debt: more than 8 refreshes (of the 1x mode) postponed outside self-refresh. Once
+  // beyond the limit the rank is reported once and, with refresh_loss, loses its data.
   function void check_refi(longint t);
-    if (cfg.check_refresh && !in_sr && t > t_last_ref + 9 * longint'(cfg.refi)) begin
-      viol("tREFI", "refresh overdue (more than 9 x tREFI)", t);
-      t_last_ref = t;
+    if (!cfg.check_refresh) return;
+    if (t_ref_acc == NEVER) t_ref_acc = t;
+    if (debt_q(t) > 32) begin
+      if (!ref_over) begin
+        viol("tREFI", $sformatf(
+             "more than 8 refreshes postponed (debt %0d/4 in %0dx mode)", debt_q(t), fgr()), t);
+        if (cfg.refresh_loss) lost = 1'b1;
+      end
+      ref_over = 1'b1;
+    end else begin
+      ref_over = 1'b0;
     end
   endfunction
 

@@ -44,10 +44,26 @@ package ard_dfi_agent_pkg;
     bit          effect;     // the device acted differently from the command sent
   } ca_inj_rec_t;
 
+  // Pin group of one CA pin ([17:0] A17..A0, [19:18] BA, [21:20] BG, [22] ACT_n, [23] PAR) for
+  // the coverage (test plan, "Cover points"): 0 A0..A9, 1 A10, 2 A11..A13, 3 A14..A16, 4 A17,
+  // 5 BA, 6 BG, 7 ACT_n, 8 PAR.
+  function automatic int unsigned ddr4_ca_pin_group(int unsigned pin);
+    if (pin <= 9) return 0;
+    if (pin == 10) return 1;
+    if (pin <= 13) return 2;
+    if (pin <= 16) return 3;
+    if (pin == 17) return 4;
+    if (pin <= 19) return 5;
+    if (pin <= 21) return 6;
+    if (pin == 22) return 7;
+    return 8;
+  endfunction
+
   `include "agents/dfi/ard_ddr4_cfg.svh"
   `include "agents/dfi/ard_ddr4_crc.svh"
   `include "agents/dfi/ard_ddr4_rank.svh"
   `include "agents/dfi/ard_ddr4_bus.svh"
+  `include "agents/dfi/ard_ddr4_init.svh"
   `include "agents/dfi/ard_ddr4_model.svh"
 
 endpackage

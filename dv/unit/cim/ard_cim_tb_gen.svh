@@ -55,6 +55,7 @@ class ard_cim_tb_gen;
   longint      zq_end[MAX_RANKS];
   longint      xp_end[MAX_RANKS];
   longint      xs_end[MAX_RANKS];
+  longint      dll_end[MAX_RANKS];
   longint      t_cke[MAX_RANKS];
   bit          pd[MAX_RANKS];
   bit          sr[MAX_RANKS];
@@ -108,6 +109,7 @@ class ard_cim_tb_gen;
       zq_end[r]   = NEG;
       xp_end[r]   = NEG;
       xs_end[r]   = NEG;
+      dll_end[r]  = NEG;
       t_cke[r]    = NEG;
       pd[r]       = 1'b0;
       sr[r]       = 1'b0;
@@ -253,6 +255,8 @@ class ard_cim_tb_gen;
       end
       CMD_RD, CMD_RDA, CMD_WR, CMD_WRA: begin
         is_wr = c.cmd == CMD_WR || c.cmd == CMD_WRA;
+        // Reads wait for the DLL to lock after SRX (tXSDLL, not a monitor rule).
+        if (!is_wr && n < dll_end[r]) add(rules, short, RULE_NONE, 0);
         if (!open[r][b]) add(rules, short, RULE_COL_CLOSED, 0);
         else begin
           if (orow[r][b] != c.row) add(rules, short, RULE_COL_ROW, 0);
@@ -379,6 +383,7 @@ class ard_cim_tb_gen;
         sr[r]     = 1'b0;
         t_cke[r]  = n;
         xs_end[r] = n + cfg.xs;
+        dll_end[r] = n + cfg.dllk;
       end
       default: ;
     endcase
@@ -627,6 +632,7 @@ class ard_cim_tb_gen;
     zq_end   = s.zq_end;
     xp_end   = s.xp_end;
     xs_end   = s.xs_end;
+    dll_end  = s.dll_end;
     t_cke    = s.t_cke;
     pd       = s.pd;
     sr       = s.sr;

@@ -69,6 +69,8 @@ class ard_cim_tb_ref;
       "tRDPDEN": return RULE_PDEN;
       "tWRPDEN": return RULE_PDEN;
       "BUS":     return RULE_BUS;
+      // Device rules that are not monitor rules (the generator keeps clear of them).
+      "tXSDLL", "tPD", "tREFI", "ZQ": return RULE_NONE;
       "STATE": begin
         if (has(v, "to open bank")) return RULE_ACT_OPEN;
         if (has(v, "to closed bank")) return RULE_COL_CLOSED;
@@ -155,8 +157,10 @@ class ard_cim_tb_ref;
       default: add_rule(rules, RULE_CMD_CODE);
     endcase
     while (t.viol_q.size() > 0) begin
+      int unsigned rr;
       last_text.push_back(t.viol_q[0]);
-      add_rule(rules, rule_of(t.viol_q.pop_front()));
+      rr = rule_of(t.viol_q.pop_front());
+      if (rr != RULE_NONE) add_rule(rules, rr);
     end
     while (bus.viol_q.size() > 0) begin
       last_text.push_back(bus.viol_q[0]);

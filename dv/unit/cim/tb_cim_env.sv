@@ -929,9 +929,8 @@ module tb_cim_env #(
     int unsigned k;
     $display("tb_cim %s: %0d commands (%0d legal, %0d violating, %0d expected blocked), %0d", NAME,
              n_cmds, n_legal, n_viol_cmds, n_blocked_exp, n_irq);
-    $display(
-        "tb_cim %s: interrupt pulses %0d, recovery commands %0d, writes re-pended %0d, dependent column commands blocked %0d",
-        NAME, n_irq, n_mnt, n_repend, n_dep_blocked);
+    $display("tb_cim %s: interrupt pulses %0d, recovery commands %0d, writes re-pended %0d, %s %0d",
+             NAME, n_irq, n_mnt, n_repend, "dependent column commands blocked", n_dep_blocked);
     $display("tb_cim %s: per rule: planted/reported (flag only)  planted/reported (blocking)",
              NAME);
     for (int unsigned r = 1; r < 40; r++) begin

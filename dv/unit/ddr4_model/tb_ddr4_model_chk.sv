@@ -46,6 +46,8 @@ module tb_ddr4_model_chk #(
   longint              dcyc;
   // Controller side of the PHY handshakes, driven by the sequence
   bit                  init_start_v;
+  bit                  reset_n_v;        // DRAM RESET_n
+  bit                  clk_dis_v;        // dfi_dram_clk_disable
   bit                  ctrlupd_req_v;
   bit                  lp_req_v;
   int                  phyupd_ack_lat;   // cycles to acknowledge a PHY update (-1: never)
@@ -80,6 +82,8 @@ module tb_ddr4_model_chk #(
     dcyc    = 0;
     mcyc    = 0;
     init_start_v  = 1'b0;
+    reset_n_v     = 1'b1;
+    clk_dis_v     = 1'b0;
     ctrlupd_req_v = 1'b0;
     lp_req_v      = 1'b0;
     phyupd_ack_lat = -1;
@@ -150,7 +154,7 @@ module tb_ddr4_model_chk #(
     dfi.dfi_cs_n      <= cs_n;
     dfi.dfi_cke       <= cke;
     dfi.dfi_odt       <= '0;
-    dfi.dfi_reset_n   <= '1;
+    dfi.dfi_reset_n   <= {4{reset_n_v}};
     dfi.dfi_wrdata    <= wd;
     dfi.dfi_wrdata_en <= wen;
     dfi.dfi_wrdata_cs_n <= '1;
@@ -162,7 +166,7 @@ module tb_ddr4_model_chk #(
     dfi.dfi_lp_ctrl_req <= lp_req_v;
     dfi.dfi_lp_data_req <= 1'b0;
     dfi.dfi_lp_wakeup <= '0;
-    dfi.dfi_dram_clk_disable <= 1'b0;
+    dfi.dfi_dram_clk_disable <= clk_dis_v;
   end
 
   // Read data and ALERT_n as the controller would sample them.
@@ -855,6 +859,171 @@ module tb_ddr4_model_chk #(
       repeat (3) @(negedge i_clk);
       check(dfi.dfi_init_complete === 1'b0, "dfi_init_complete missing");
       cfg.init_missing = 1'b0;
+    end
+
+    // ---- Refresh: postponement limit and data loss, pull-in limit, FGR 2x, self-refresh -------
+    begin
+      burst_t lost_d;
+      cfg.check_refresh = 1'b1;
+      cfg.refi = 800;
+      m.restart_refresh();
+      t = now_nck() + 1;
+      for (int k = 1; k <= 3; k++) begin
+        for (int r = 0; r < int'(NR); r++) cmd(t + k * 800 + r, r, D4_REF, 0, 0, 0);
+      end
+      lost_d = rand_burst();
+      m.poke(key_of(0, 2, 2, 99, 0), lost_d);
+      // Debt after the third REF: 8 more tREFI reach the limit, the ninth passes it.
+      wait_until(t + 3 * 800 + 8 * 800 + 900);
+      expect_rule("tREFI", NR);
+      check_errors("more than 8 refreshes postponed");
+      check(!m.peek(key_of(0, 2, 2, 99, 0), pk) && m.n_lost_lines > 0,
+            "a rank beyond the refresh limit loses its data");
+      // Pull-in: nine REFs tRFC apart with a long tREFI (only rank 0 refreshes).
+      cfg.refi = 100000;
+      m.restart_refresh();
+      t = now_nck() + 1;
+      for (int k = 0; k < 9; k++) cmd(t + k * cfg.rfc, 0, D4_REF, 0, 0, 0);
+      wait_until(t + 9 * cfg.rfc + 8);
+      expect_rule("tREFI", 1);
+      check_errors("more than 8 refreshes pulled in");
+      // FGR 2x: tRFC2 after a REF, then one nCK short.
+      cfg.fgr_mode = 2;
+      m.restart_refresh();
+      t = now_nck() + 1;
+      cmd(t, 0, D4_REF, 0, 0, 0);
+      cmd(t + cfg.rfc2, 0, D4_ACT, 0, 0, 3);
+      cmd(t + cfg.rfc2 + cfg.ras, 0, D4_PRE, 0, 0, 0);
+      cmd(t + cfg.rfc2 + cfg.ras + cfg.rp, 0, D4_REF, 0, 0, 0);
+      cmd(t + 2 * cfg.rfc2 + cfg.ras + cfg.rp - 1, 0, D4_ACT, 0, 0, 3);
+      cmd(t + 2 * cfg.rfc2 + 2 * cfg.ras + cfg.rp, 0, D4_PRE, 0, 0, 0);
+      wait_until(t + 2 * cfg.rfc2 + 2 * cfg.ras + cfg.rp + 8);
+      expect_rule("tRFC", 1);
+      check_errors("FGR 2x tRFC2");
+      cfg.fgr_mode = 1;
+      // Self-refresh stops the debt clock: 20 tREFI in self-refresh, then REF soon after SRX.
+      cfg.refi = 800;
+      m.restart_refresh();
+      t = now_nck() + 1;
+      for (int r = 0; r < int'(NR); r++) cmd(t + r, r, D4_REF, 0, 0, 0);
+      for (int r = 0; r < int'(NR); r++) cke_at[t+cfg.rfc+r] = NR'('1 << (r + 1));
+      for (int r = 0; r < int'(NR); r++) cmd(t + cfg.rfc + r, r, D4_REF, 0, 0, 0);
+      for (int r = 0; r < int'(NR); r++) cke_at[t+cfg.rfc+20*800+r] = ~NR'('1 << (r + 1));
+      for (int r = 0; r < int'(NR); r++) begin
+        cmd(t + cfg.rfc + 20 * 800 + cfg.xs + 8 + r, r, D4_REF, 0, 0, 0);
+      end
+      wait_until(t + 2 * cfg.rfc + 20 * 800 + cfg.xs + 16);
+      check_errors("self-refresh stops the refresh debt");
+      cfg.check_refresh = 1'b0;
+      cfg.refi = 12480;
+    end
+
+    // ---- tXSDLL and DRAM clock stop around self-refresh ------------------------------------
+    begin
+      longint ts;
+      longint tx;
+      ts = now_nck() + 1;
+      for (int r = 0; r < int'(NR); r++) begin
+        cmd(ts + r, r, D4_REF, 0, 0, 0);
+        cke_at[ts+r] = NR'('1 << (r + 1));
+      end
+      // clock stopped tCKSRE after the last SRE, restarted, SRX tCKSRX later
+      tx = ts + NR + cfg.cksre + 40;
+      wait_until(ts + NR + cfg.cksre + 4);
+      clk_dis_v = 1'b1;
+      wait_until(ts + NR + cfg.cksre + 24);
+      clk_dis_v = 1'b0;
+      tx = now_nck() + cfg.cksrx + 16;
+      for (int r = 0; r < int'(NR); r++) cke_at[tx+r] = ~NR'('1 << (r + 1));
+      cmd(tx + cfg.xs, 0, D4_ACT, 1, 2, 5);
+      rd(tx + cfg.xs + cfg.rcd, 0, 1, 2, 0, '0, 1'b0);
+      rd(tx + cfg.dllk + 4, 0, 1, 2, 8, '0, 1'b0);
+      cmd(tx + cfg.dllk + 40, 0, D4_PRE, 1, 2, 0);
+      wait_until(tx + cfg.dllk + 80);
+      got_at.delete();
+      expect_rule("tXSDLL", 1);
+      check_errors("tXSDLL and a legal clock stop");
+      // clock stopped too early after SRE, and SRX too early after the restart (both windows
+      // longer than the bench's reaction time here)
+      cfg.cksre = 48;
+      cfg.cksrx = 48;
+      ts = now_nck() + 1;
+      for (int r = 0; r < int'(NR); r++) begin
+        cmd(ts + r, r, D4_REF, 0, 0, 0);
+        cke_at[ts+r] = NR'('1 << (r + 1));
+      end
+      wait_until(ts + NR + 1);
+      clk_dis_v = 1'b1;
+      wait_until(ts + NR + 40);
+      clk_dis_v = 1'b0;
+      tx = now_nck() + 1;
+      for (int r = 0; r < int'(NR); r++) cke_at[tx+r] = ~NR'('1 << (r + 1));
+      wait_until(tx + cfg.xs + 8);
+      expect_rule("tCKSRE", NR);
+      expect_rule("tCKSRX", NR);
+      check_errors("tCKSRE and tCKSRX");
+      cfg.cksre = 16;
+      cfg.cksrx = 16;
+      // clock stopped with the ranks active
+      wait_until(now_nck() + 8);
+      clk_dis_v = 1'b1;
+      wait_until(now_nck() + 8);
+      clk_dis_v = 1'b0;
+      wait_until(now_nck() + 8);
+      expect_rule("CLK", NR);
+      check_errors("clock stopped outside self-refresh");
+    end
+
+    // ---- Initialization: the power-up sequence, then the same with errors -------------------
+    begin
+      int unsigned mr_ord[7] = '{3, 6, 5, 4, 2, 1, 0};
+      int unsigned mr_ok[8] = '{'hd50, 'h1, 'h28, 'h0, 'h0, 'h0, 'h1000, 'h0};
+      longint tr;
+      longint tm;
+      cfg.init_skip  = 1'b0;
+      cfg.t_reset_l  = 80;
+      cfg.t_cke_wait = 160;
+      for (int run = 0; run < 2; run++) begin
+        cfg.zqinit = (run == 0) ? 1024 : 200;
+        // RESET_n low with CKE low, then high; CKE high t_cke_wait later
+        tr = now_nck() + 4;
+        cke_at[tr] = '0;
+        wait_until(tr);
+        reset_n_v = 1'b0;
+        wait_until(tr + 100);
+        reset_n_v = 1'b1;
+        tm = now_nck() + 4;
+        cke_at[tm+cfg.t_cke_wait+8] = '1;
+        tm = tm + cfg.t_cke_wait + 8 + cfg.xpr;
+        if (run == 1) cmd(tm - 40, 0, D4_PRE, 0, 0, 0);  // before initialization
+        for (int i = 0; i < 7; i++) begin
+          int unsigned n;
+          int unsigned v;
+          n = mr_ord[i];
+          if (run == 1 && i == 0) n = 6;  // MR6 where MR3 is due
+          else if (run == 1 && i == 1) n = 3;
+          v = mr_ok[n];
+          if (run == 1 && n == 6) v = 'h800;  // tCCD_L 6
+          for (int r = 0; r < int'(NR); r++) cmd(tm + i * cfg.mrd + r, r, D4_MRS, n / 4, n % 4, v);
+        end
+        tm = tm + 6 * cfg.mrd + cfg.mod + NR;
+        for (int r = 0; r < int'(NR); r++) cmd(tm + r, r, D4_ZQCL, 0, 0, 0);
+        cmd(tm + cfg.zqinit + NR, 0, D4_ACT, 2, 1, 7);
+        rd(tm + cfg.zqinit + NR + cfg.rcd, 0, 2, 1, 0, '0, 1'b0);
+        cmd(tm + cfg.zqinit + NR + cfg.ras + 8, 0, D4_PRE, 2, 1, 0);
+        wait_until(tm + cfg.zqinit + NR + cfg.ras + 40);
+        got_at.delete();
+        if (run == 1) begin
+          // PRE before initialization, MR6 and MR3 out of order on every rank, MR6 tCCD_L, and
+          // the first read inside tDLLK.
+          expect_rule("INIT", 1 + 2 * NR);
+          expect_rule("MR", NR);
+          expect_rule("tDLLK", 1);
+        end
+        check_errors(run == 0 ? "power-up sequence" : "power-up sequence with errors");
+      end
+      cfg.init_skip = 1'b1;
+      cfg.zqinit = 1024;
     end
 
     m.report();
