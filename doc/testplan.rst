@@ -217,6 +217,25 @@ error outside the injected fault).
    command that depends on it: a monitor-rule injection turns an ACT illegal; the column
    command of the same cycle must be blocked as well, and recovery must follow.
 
+Tests of the command/address error handling (``dv/tests``):
+
+* ``ca_err`` (+CA_PINS=1, 2, 0 for all pins; CA parity on): for each command kind ACT, PRE,
+  PREA, RD, RDA, WR, WRA, REF, MRS, ZQCS a read-only and a write-only window with two CA errors
+  from the device model, then a storage scan (write escapes and damaged lines counted, printed
+  and repaired through the backdoor) and clean reads that must return OKAY with the model's
+  data. One-pin errors must leave no escape and no damaged line (recovery and replay); a kind
+  whose command is never issued fails the test.
+* ``wr_crc_err``: transmission errors on write data (one pin, one beat, CRC beats included);
+  every write must be re-issued (no damaged line), reads return the model's data.
+* ``alert_crc_retry``: corner case 1 with the device model's own injections (an uncorrectable
+  device fault on the next read, a CRC-beat error on the next write, tCRC_ALERT = 3 nCK); the
+  model counts the alerts that fall during a later write's CRC beats, and at least one must.
+* ``cim_block_dep``: corner case 5 through the monitor's diagnostic injection of the n-th ACT
+  (bank, bank group, row, or one phase earlier) with blocking on: a command blocked, a recovery
+  counted, the device model sees no column command to a closed bank, the data is correct. The
+  same-cycle dependent column command is checked directly in the monitor's unit testbench.
+
+
 Cover points
 ============
 
@@ -225,7 +244,9 @@ Collected with covergroups (plain crosses), read from the coverage data file:
 * error type x command x pin: type {CA 1 pin, CA 2 pins, CA all pins, CA parity detected,
   write CRC, data pin on read, data pin on write, data device on read, data device on write}
   x command {ACT, RD, WR, PRE, other} x pin group (CA: A0..A9 column, A10, A11..A13, A14..A16,
-  A17, BA, BG, ACT_n, PAR; data: each device).
+  A17, BA, BG, ACT_n, PAR; data: each device), and for CA errors pins {1, 2, all} x exact
+  command kind {ACT, PRE, PREA, RD, RDA, WR, WRA, REF, MRS, ZQCS, ZQCL, SRE} x caught by CA
+  parity (``ard_cov::sample_ca`` from the device model's records).
 * burst type x size x length: {INCR, WRAP, FIXED} x AxSIZE 0..5 x AxLEN {1, 2, 3..4, 5..8,
   9..16, 17..256} (WRAP only 2, 4, 8, 16).
 * queue occupancy: read and write queue levels {empty, 1..25 %, 26..50 %, 51..75 %, 76..99 %,
@@ -247,8 +268,8 @@ reports as an error (``DDR4 MODEL ERROR``):
   with gear-down on;
 * timing: tRCD, tRP (also before REF, SRE and after auto-precharge), tRAS, tRC, tRTP, tWR
   (auto-precharge included), tCCD_S/L, tRRD_S/L, tWTR_S/L, tFAW, tRFC, tXP, tXS, tMRD, tMOD,
-  tZQCS, tZQCL, tCKE, the data-bus rules above, and tREFI overdue (9 x tREFI without REF, only
-  with ``check_refresh``);
+  tZQCS, tZQCL, tCKE, tXSDLL (reads after SRX), tPD (power-down longer than 9 x tREFI), the
+  data-bus rules above, and the refresh debt (only with ``check_refresh``, see below);
 * DFI: ``dfi_rddata_en`` and ``dfi_wrdata_en`` on exactly the phases given by ``trddata_en`` and
   ``tphy_wrlat`` from their command, and never without one;
 * CA parity (when on): a command with odd parity is ignored and ALERT_n pulses; write CRC (when
@@ -290,14 +311,63 @@ Decisions where the standard or the specification is silent:
   controller's own diagnostic injection creates.
 * Never-written lines read as a hash of their line address (``pattern``), never as zero.
 * ``dfi_init_complete`` stays low until ``dfi_init_start`` and rises ``init_delay`` cycles
-  later; ``dfi_ctrlupd_ack`` and ``dfi_lp_ack`` follow their requests after ``upd_ack_delay``
-  cycles; ``dfi_phyupd_req`` rises only through ``request_phyupd``.
+  later (each new rising ``dfi_init_start`` restarts it); ``dfi_ctrlupd_ack`` and ``dfi_lp_ack``
+  follow their requests after ``upd_ack_delay`` cycles unless the knobs below say otherwise;
+  ``dfi_phyupd_req`` rises through ``request_phyupd`` or with ``phyupd_auto``. The handshakes,
+  like the decoding, start at the first idle bus.
+
+Refresh (``check_refresh``): the debt of a rank is the number of refreshes due by the time it
+spent outside self-refresh (one per tREFI of the 1x mode) less the refreshes issued, a REF of
+the 2x or 4x fine-granularity mode paying one half or one quarter. It must stay within 8
+postponed and 8 pulled in (the 2x and 4x modes therefore allow 16 and 32 postponed commands).
+Self-refresh stops the clock of the debt and keeps it: the refreshes postponed before SRE and
+those due after SRX count together against the same limit of 8. tRFC follows the mode (tRFC1
+560, tRFC2 416, tRFC4 256 nCK at 8 Gb; ``fgr_mode``, or MR3 A8:A6 with ``fgr_from_mr``). A rank
+that goes beyond the postponement limit is reported once and, with ``refresh_loss`` (default),
+loses every stored line (they read back as never written).
+
+Power states: SRE and power-down entry with every bank closed and the bursts done (tRDPDEN,
+tWRPDEN), tCKE, tCKESR = tCKE + 1, tXP, tXS, tXSDLL = tDLLK (1024 nCK) from SRX to a read, tPD at
+most 9 x tREFI. The DRAM clock (``dfi_dram_clk_disable``) may stop only with every rank in
+self-refresh, tCKSRE after its SRE, and must run tCKSRX before SRX; no command while it is
+stopped. With ``check_zq_after_srx`` a column command after SRX needs a ZQ calibration first.
+
+Initialization: with ``init_skip`` (default, the controller's ``init_skip``: the DRAM is
+initialized outside the controller) the model checks nothing of it. Otherwise it expects the
+JESD79-4 power-up sequence per rank: RESET_n low for ``t_reset_l`` (200 us) with CKE low, CKE
+high ``t_cke_wait`` (500 us) after RESET_n rises, tXPR to the first MRS, the mode registers in
+the order MR3, MR6, MR5, MR4, MR2, MR1, MR0 (tMRD apart, tMOD after the last), ZQCL and tZQinit
+(1024 nCK) before any other command, tDLLK from the DLL reset (MR0 A8) to the first read, and
+no command before ``dfi_init_complete``. Any other command before the end of the sequence is a
+violation (``INIT``). The values of the sequence's mode registers are compared with the
+configuration: MR0 CL and BL8, MR2 CWL, MR3 gear-down, MR5 parity latency, MR6 tCCD_L (``MR``).
+
+DFI protocol: no command and no data enable while a controller update is acknowledged or a PHY
+update is acknowledged, ``dfi_phyupd_ack`` only for a request and held until the request
+drops, no command while the PHY acknowledges a low-power request (``DFI_UPD``, ``DFI_LP``).
+
+PHY-side knobs (``ard_ddr4_cfg``): ``init_delay`` / ``init_missing`` (``dfi_init_complete`` late
+or never), ``ctrlupd_ack_delay`` / ``ctrlupd_ack_max`` / ``ctrlupd_ack_missing`` and
+``lp_ack_delay`` / ``lp_ack_max`` / ``lp_ack_missing`` (acknowledge delay drawn per request in
+[delay, max], or never), ``phyupd_auto`` with ``phyupd_types``, ``phyupd_gap_min/max`` and
+``phyupd_hold[type]`` (PHY update requests of the chosen types at random times, each held its
+time after the acknowledge; ``request_phyupd`` for a directed one), and ``force_alert_low``
+(ALERT_n held low for a number of cycles or until ``release_alert``).
+
+CA error injection: ``inject_ca_error(n_pins, filter, count, rank, skip, pool)`` flips 1, 2 or
+all 24 CA pins (or ``inject_ca_error_mask``: given pins) of the next matching commands; the
+filter names a command kind (ACT, PRE_BANK, PREA, RD_NOAP, RDA, WR_NOAP, WRA, REF, MRS, ZQCS,
+ZQCL, SRE) or group (RD, WR, PRE, ZQ, COL, ROW, MNT, ANY), several joined by ``|``. Every
+applied error is recorded in ``ca_inj_log`` (command sent and command the device decoded, pins,
+caught by CA parity, ignored inside an earlier alert window, device effect) for the coverage and
+the tests, and counted by command and pin count. ``inject_wr_bus_error`` flips one data pin on
+one beat of the next write bursts as the device receives them (before its CRC check).
 
 Not yet checked by the model: ODT, ``dfi_wrdata_cs_n`` / ``dfi_rddata_cs_n``, mode-register
-contents (MRS values are recorded per rank but not interpreted: latencies come from the
-configuration), tXPR / tDLLK / tXSDLL and the RESET_n initialization sequence, tCKSRE / tCKSRX,
-the gear-down setup timing (only the even-nCK rule), burst chop, DBI and data mask. Injected CA
-errors apply to the command pins (not to CS_n or CKE).
+contents outside the power-up sequence (latencies come from the configuration), tXSDLL for
+ODT, the gear-down setup timing (only the even-nCK rule), burst chop, DBI and data mask.
+Injected CA errors apply to the command pins (not to CS_n or CKE); an SRE whose code an error
+changes is seen as a power-down entry but its refresh consequences are not modelled.
 
 Model self-check (``dv/unit/ddr4_model``): on a 72-pin x4 four-rank channel and a 40-pin x8
 one-rank channel, a legal sequence of every command kind (ACT, WR, WRA, RD, RDA, PRE, PREA, REF,
@@ -306,4 +376,34 @@ expected phases; one violation each of tRCD, tRP, tFAW, tCCD_L, tWTR_S, CA parit
 a late ``dfi_rddata_en`` must each be reported under its rule, and nothing else; the DFI layout
 is checked for bursts starting on phases 1..3; the CRC reference is checked against the
 standard's parallel equations of CRC[0] and CRC[1]; an injected ACT row-bit error must open the
-neighbouring row and a pin fault on a read must flip the returned bits.
+neighbouring row and a pin fault on a read must flip the returned bits. It also checks: CA
+errors of 1, 2 and all pins on every command kind with parity on and off (the record, caught by
+parity exactly for odd pin counts, ALERT_n, no controller error), the rank, skip and pin-pool
+filters; every PHY handshake knob (delays, missing acknowledges, PHY updates of every type with
+their hold times, a command during an acknowledged PHY update reported once, ALERT_n forced
+low); the refresh debt (postponement limit with data loss, pull-in limit, tRFC2 in the 2x mode,
+self-refresh keeping the debt); tXSDLL and the clock-stop rules (a legal stop, tCKSRE, tCKSRX,
+a stop outside self-refresh); a legal power-up sequence, then one with a command before
+initialization, two mode registers out of order, a wrong MR6 and a read inside tDLLK.
+
+Monitor unit testbench (``dv/unit/cim``, top ``tb_cim``, seeds 1..4): ``ard_cim`` of both
+configurations under a command stream from an independent generator (``ard_cim_tb_gen``: its
+own bank, rank and bus state and its own timing rules) that issues random legal commands of
+every kind over ranks, bank groups and banks (per-rank refresh, mode-register, ZQ, power-down
+and self-refresh intents) and plants, one at a time, a violation of every monitor rule (state
+rules, every timing rule short by 1..4 nCK, data bus, power states, two commands on one phase,
+a column command in the row slot, an unpopulated rank, PRE to an idle bank with that rule on,
+odd nCK with gear-down). Seed 1 runs the fixed timing set, other seeds a random legal set; the
+seed also picks CA parity, write CRC and gear-down. The expected verdict of every command comes
+from ``ard_cim_tb_ref``: the device model's ``ard_ddr4_rank`` and ``ard_ddr4_bus`` plus the
+controller-side rules; with blocking on, a blocked command does not change the reference, so a
+column command that depends on a blocked ACT (same cycle, later phase, and tRCD later) is
+expected blocked too. Checked: legal commands pass unchanged, violating ones leave as a
+deselect with blocking, ``CIM_VIOL_INFO`` (rule among the reference's, command, rank, bank,
+phase, slot, blocked bit) and ``CIM_VIOL_ADDR`` after each planted violation, ``o_irq_cim``
+within 2 cycles of each violation and never otherwise, ``CIM_VIOL_COUNT`` and
+``CIM_BLOCK_COUNT``, CA parity injection on the n-th command of each kind (``o_par_inv`` on its
+phase only), the timing-copy parity error (fault pulse and ``CIM_STATUS``). The recovery
+requests that a block starts are served as the scheduler would. Counts per rule are printed; a
+rule never planted is a check that did not run and fails the test.
+

@@ -2,7 +2,9 @@
 // points: burst type x size x length, response kinds, turnaround kinds between column commands
 // (with write CRC off and on), estimated queue levels (AXI lines accepted less DFI column
 // commands issued), and error type x command x pin group from the injection records. Plain
-// crosses only; results are read from the coverage data file.
+// crosses only; results are read from the coverage data file. CA errors are sampled from the
+// device model's injection records (sample_ca): error type x command x pin group, and pins x
+// exact command kind x caught by parity.
 class ard_cov extends ard_axi_listener;
 
   localparam int unsigned RDQ = ard_tb_cfg_pkg::TB_CFG.RDQ_DEPTH;
@@ -42,6 +44,9 @@ class ard_cov extends ard_axi_listener;
   int        s_err_type;
   int        s_err_cmd;
   int        s_err_pin;    // pin group or device
+  int        s_ca_kind;    // exact command kind of a CA error (ca_kind_of)
+  int        s_ca_npins;   // 1, 2 or 24 (all pins)
+  bit        s_ca_det;     // caught by CA parity
 
   covergroup cg_burst;
     cp_burst: coverpoint s_burst {bins fixed = {0}; bins incr = {1}; bins wrap = {2};}
@@ -98,7 +103,28 @@ class ard_cov extends ard_axi_listener;
     x_err: cross cp_type, cp_cmd, cp_pin;
   endgroup
 
+  covergroup cg_ca;
+    cp_kind: coverpoint s_ca_kind {
+      bins act = {0};
+      bins pre = {1};
+      bins prea = {2};
+      bins rd = {3};
+      bins rda = {4};
+      bins wr = {5};
+      bins wra = {6};
+      bins refresh = {7};
+      bins mrs = {8};
+      bins zqcs = {9};
+      bins zqcl = {10};
+      bins sre = {11};
+    }
+    cp_npins: coverpoint s_ca_npins {bins one = {1}; bins two = {2}; bins all = {24};}
+    cp_det: coverpoint s_ca_det;
+    x_ca: cross cp_kind, cp_npins, cp_det;
+  endgroup
+
   function new();
+    cg_ca = new();
     cg_burst = new();
     cg_resp = new();
     cg_turn = new();
@@ -135,6 +161,55 @@ class ard_cov extends ard_axi_listener;
     s_err_cmd = cmd;
     s_err_pin = pin;
     cg_err.sample();
+  endfunction
+
+  // Exact command kind of a CA error record (cp_kind bins), -1 for others.
+  static function int ca_kind_of(ard_dfi_agent_pkg::ddr4_cmd_e c);
+    case (c)
+      ard_dfi_agent_pkg::D4_ACT:  return 0;
+      ard_dfi_agent_pkg::D4_PRE:  return 1;
+      ard_dfi_agent_pkg::D4_PREA: return 2;
+      ard_dfi_agent_pkg::D4_RD:   return 3;
+      ard_dfi_agent_pkg::D4_RDA:  return 4;
+      ard_dfi_agent_pkg::D4_WR:   return 5;
+      ard_dfi_agent_pkg::D4_WRA:  return 6;
+      ard_dfi_agent_pkg::D4_REF:  return 7;
+      ard_dfi_agent_pkg::D4_MRS:  return 8;
+      ard_dfi_agent_pkg::D4_ZQCS: return 9;
+      ard_dfi_agent_pkg::D4_ZQCL: return 10;
+      ard_dfi_agent_pkg::D4_SRE:  return 11;
+      default:                    return -1;
+    endcase
+  endfunction
+
+  // One CA error as the device model recorded it: the test plan's cross (type x command x pin
+  // group, once per flipped pin's group, and once more as "CA parity detected" when caught) and
+  // the exact-kind cross.
+  function void sample_ca(ard_dfi_agent_pkg::ca_inj_rec_t x);
+    int        et;
+    int        ec;
+    bit [8:0]  groups;
+    et = (x.npins == 1) ? ET_CA_1PIN : (x.npins == 2) ? ET_CA_2PIN : ET_CA_ALL;
+    case (x.sent)
+      ard_dfi_agent_pkg::D4_ACT:                             ec = EC_ACT;
+      ard_dfi_agent_pkg::D4_RD, ard_dfi_agent_pkg::D4_RDA:   ec = EC_RD;
+      ard_dfi_agent_pkg::D4_WR, ard_dfi_agent_pkg::D4_WRA:   ec = EC_WR;
+      ard_dfi_agent_pkg::D4_PRE, ard_dfi_agent_pkg::D4_PREA: ec = EC_PRE;
+      default:                                               ec = EC_OTHER;
+    endcase
+    groups = '0;
+    for (int p = 0; p < 24; p++) begin
+      if (x.mask[p]) groups[ard_dfi_agent_pkg::ddr4_ca_pin_group(p)] = 1'b1;
+    end
+    for (int g = 0; g < 9; g++) begin
+      if (!groups[g]) continue;
+      sample_err(et, ec, g);
+      if (x.detected) sample_err(ET_CA_PAR_DET, ec, g);
+    end
+    s_ca_kind  = ca_kind_of(x.sent);
+    s_ca_npins = int'(x.npins);
+    s_ca_det   = x.detected;
+    if (s_ca_kind >= 0) cg_ca.sample();
   endfunction
 
   virtual function void on_aw(int unsigned port, ard_axi_txn t);

@@ -29,6 +29,11 @@ package ard_test_pkg;
   `include "ard_test_perf_rand2r.svh"
   `include "ard_test_perf_starve.svh"
   `include "ard_test_perf_idle_lat.svh"
+  `include "ard_test_ca_base.svh"
+  `include "ard_test_ca_err.svh"
+  `include "ard_test_wr_crc_err.svh"
+  `include "ard_test_alert_crc_retry.svh"
+  `include "ard_test_cim_block_dep.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -114,6 +119,22 @@ package ard_test_pkg;
       end
       "perf_idle_lat": begin
         ard_test_perf_idle_lat t = new(env, name, seed);
+        return t;
+      end
+      "ca_err": begin
+        ard_test_ca_err t = new(env, name, seed);
+        return t;
+      end
+      "wr_crc_err": begin
+        ard_test_wr_crc_err t = new(env, name, seed);
+        return t;
+      end
+      "alert_crc_retry": begin
+        ard_test_alert_crc_retry t = new(env, name, seed);
+        return t;
+      end
+      "cim_block_dep": begin
+        ard_test_cim_block_dep t = new(env, name, seed);
         return t;
       end
       default: return null;

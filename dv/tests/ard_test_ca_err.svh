@@ -1,0 +1,75 @@
+// ard_test_ca_err: command/address errors from the device model on every command kind (ACT,
+// PRE, PREA, RD, RDA, WR, WRA, REF, MRS, ZQCS), with +CA_PINS=1 (default), 2 or 0 (all pins)
+// and CA parity on (+CA_PAR=0: off, every error then reaches the device undetected). Each kind
+// gets a read-only window and a write-only window of full-line traffic with two errors; after
+// each window the device storage is scanned (write escapes and damaged lines counted, then
+// repaired), and clean reads follow, which must return OKAY with the model's data. Inside a
+// window every read must return correct data or an error response (scoreboard). One-pin errors
+// with parity are caught: the recovery must replay what the device ignored, so they must leave
+// no escape and no damaged line; other escapes are counted and printed. A kind whose command
+// the controller never issued fails the test.
+class ard_test_ca_err extends ard_test_ca_base;
+
+  int unsigned npins;
+  int unsigned par;
+
+  function new(ard_env env_h, string test_name, int unsigned test_seed);
+    super.new(env_h, test_name, test_seed);
+    if (!$value$plusargs("CA_PINS=%d", npins)) npins = 1;
+    if (npins == 0 || npins > 24) npins = 24;
+    if (!$value$plusargs("CA_PAR=%d", par)) par = 1;
+    watchdog_cycles = 3_000_000;
+  endfunction
+
+  virtual function void configure();
+    env.dcfg.ca_parity_en = par != 0;
+    env.dcfg.set_dfi_latencies();
+  endfunction
+
+  virtual task body();
+    string       kinds[$] = '{"ACT", "PRE_BANK", "PREA", "RD_NOAP", "RDA", "WR_NOAP", "WRA", "REF",
+                              "MRS", "ZQCS"};
+    bit          applied;
+    int unsigned esc;
+    int unsigned dmg;
+    int unsigned det0;
+    string       line;
+    for (int p = 0; p < NP; p++)
+      env.preload_range(region_base(p), int'(region_size / 40'(LINE_BYTES)));
+    random_traffic(10, 1'b1, 30, 3);
+    env.drain(drain_cycles);
+    foreach (kinds[k]) begin
+      for (int w = 0; w < 2; w++) begin
+        det0 = env.ddr.n_ca_inj_det;
+        ca_window(npins, kinds[k], 2, (w == 0) ? 0 : 100, applied);
+        scan(1'b1, esc, dmg);
+        line = $sformatf(
+            "CA %s %0d pins, %s window: applied %0d, caught by parity %0d, ",
+            kinds[k],
+            npins,
+            (w == 0) ? "read" : "write",
+            applied,
+            env.ddr.n_ca_inj_det - det0
+        );
+        $display("%swrite escapes %0d, damaged lines %0d", line, esc, dmg);
+        if (!applied)
+          fail($sformatf("no %s was issued: the CA error on it was not applied", kinds[k]));
+        if (npins == 1 && par != 0 && (esc != 0 || dmg != 0)) begin
+          fail($sformatf(
+               "one-pin CA error on %s left %0d write escapes and %0d damaged lines",
+               kinds[k],
+               esc,
+               dmg
+               ));
+        end
+        // Clean reads after the recovery: OKAY and the model's data.
+        random_traffic(6, 1'b1, 0, 3);
+        env.drain(drain_cycles);
+      end
+    end
+    $display("CA ERRORS: %0d pins: %0d applied, %0d caught by parity; %s %0d, %s %0d, %s %0d",
+             npins, env.ddr.n_ca_inj, env.ddr.n_ca_inj_det, "write escapes", n_escapes,
+             "damaged lines", n_damaged, "not repairable", n_unrepairable);
+  endtask
+
+endclass
