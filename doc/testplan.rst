@@ -69,7 +69,11 @@ wr_crc_dm    CRC adder   tWR_CRC_DM - tWR = tWTR_x_CRC_DM - tWTR_x =       6    
 Derived latencies: RL = AL + CL (+ PL with CA parity on) = 22 (28); WL = AL + CWL (+ PL) = 16
 (22). The write-CRC adder is applied to tWR and to tWTR_S/L whenever write CRC is on (the
 standard names it for CRC with data mask; the controller has no data mask, and the test plan
-takes the longer value, which the controller's ``wr_crc_dm`` field provides).
+takes the longer value, which the controller's ``wr_crc_dm`` field provides). CA parity delays
+every command inside the device by PL, so PL cancels in the command-to-command rules that
+follow a write (tWR, tWTR, the internal precharge of WRA: measured with AL + CWL); it counts for
+the data on the bus (RL, WL) and for power-down entry, where CKE is not delayed (tRDPDEN,
+tWRPDEN).
 
 ALERT_n figures used by the device model (DDR4-3200 ranges, the model's value in brackets):
 tPAR_ALERT_ON = PL + 6 ns (PL + 10), tPAR_ALERT_PW = 96..192 (128), tCRC_ALERT = 3..13 (8),

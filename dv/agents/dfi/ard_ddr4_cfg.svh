@@ -191,6 +191,12 @@ class ard_ddr4_cfg;
   function int unsigned wl();
     return al + cwl + (ca_parity_en ? pl : 0);
   endfunction
+  // Write latency between two commands: CA parity delays every command inside the device by PL,
+  // so PL cancels in command-to-command rules (tWR, tWTR, auto-precharge); it counts where CKE,
+  // which PL does not delay, follows a burst (power-down entry) and for the data on the bus.
+  function int unsigned wl_cmd();
+    return al + cwl;
+  endfunction
   // Write-CRC adder to tWR and tWTR_S/L.
   function int unsigned crc_add();
     return wr_crc_en ? wr_crc_dm : 0;

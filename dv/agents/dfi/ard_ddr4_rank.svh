@@ -181,7 +181,7 @@ class ard_ddr4_rank;
     need(t, t_act[b], cfg.ras, "tRAS", {name, " after ACT"});
     if (t_rd[b] > t_act[b]) need(t, t_rd[b], cfg.al + cfg.rtp, "tRTP", {name, " after RD"});
     if (t_wr[b] > t_act[b]) begin
-      need(t, t_wr[b], cfg.wl() + 4 + cfg.wr + cfg.crc_add(), "tWR", {name, " after WR"});
+      need(t, t_wr[b], cfg.wl_cmd() + 4 + cfg.wr + cfg.crc_add(), "tWR", {name, " after WR"});
     end
   endfunction
 
@@ -219,7 +219,7 @@ class ard_ddr4_rank;
     need(t, t_col_bg[bg], cfg.ccd_l, "tCCD_L", {name, " after a column command of the BG"});
     need(t, t_col_any, cfg.ccd_s, "tCCD_S", {name, " after a column command of the rank"});
     if (!is_wr) begin
-      wr_end = cfg.wl() + 4 + cfg.crc_add();
+      wr_end = cfg.wl_cmd() + 4 + cfg.crc_add();
       need(t, t_wrc_bg[bg], wr_end + cfg.wtr_l, "tWTR_L", "RD after WR of the bank group");
       need(t, t_wrc_any, wr_end + cfg.wtr_s, "tWTR_S", "RD after WR of the rank");
     end
@@ -235,7 +235,7 @@ class ard_ddr4_rank;
     end
     if (ap && open[b]) begin
       // Internal precharge: RDA after tRTP (and not before tRAS), WRA after the write recovery.
-      if (is_wr) t_ap = t + cfg.wl() + 4 + cfg.wr + cfg.crc_add();
+      if (is_wr) t_ap = t + cfg.wl_cmd() + 4 + cfg.wr + cfg.crc_add();
       else t_ap = t + cfg.al + cfg.rtp;
       if (t_ap < t_act[b] + cfg.ras) t_ap = t_act[b] + cfg.ras;
       open[b]  = 1'b0;

@@ -265,7 +265,7 @@ class ard_cim_tb_gen;
         need(rules, short, n, t_col_bg[r][g], cfg.ccd_l, RULE_TCCD_L);
         need(rules, short, n, t_col_rk[r], cfg.ccd_s, RULE_TCCD_S);
         if (!is_wr) begin
-          wend = cfg.wl() + 4 + cfg.crc_add();
+          wend = cfg.wl_cmd() + 4 + cfg.crc_add();
           need(rules, short, n, t_wrc_bg[r][g], wend + cfg.wtr_l, RULE_TWTR_L);
           need(rules, short, n, t_wrc_rk[r], wend + cfg.wtr_s, RULE_TWTR_S);
         end
@@ -287,7 +287,7 @@ class ard_cim_tb_gen;
           need(rules, short, n, t_act[r][i], cfg.ras, RULE_TRAS);
           if (t_rd[r][i] > t_act[r][i]) need(rules, short, n, t_rd[r][i], cfg.rtp, RULE_TRTP);
           if (t_wr[r][i] > t_act[r][i]) begin
-            need(rules, short, n, t_wr[r][i], cfg.wl() + 4 + cfg.wr + cfg.crc_add(), RULE_TWR);
+            need(rules, short, n, t_wr[r][i], cfg.wl_cmd() + 4 + cfg.wr + cfg.crc_add(), RULE_TWR);
           end
         end
       end
@@ -348,7 +348,7 @@ class ard_cim_tb_gen;
           void'(b_rank.pop_front());
         end
         if ((c.cmd == CMD_RDA || c.cmd == CMD_WRA) && open[r][b]) begin
-          ap = is_wr ? n + cfg.wl() + 4 + cfg.wr + cfg.crc_add() : n + cfg.rtp;
+          ap = is_wr ? n + cfg.wl_cmd() + 4 + cfg.wr + cfg.crc_add() : n + cfg.rtp;
           if (ap < t_act[r][b] + cfg.ras) ap = t_act[r][b] + cfg.ras;
           open[r][b]  = 1'b0;
           t_pre[r][b] = ap;
