@@ -1,13 +1,13 @@
 // ard_test_ca_err: command/address errors from the device model on every command kind (ACT,
 // PRE, PREA, RD, RDA, WR, WRA, REF, MRS, ZQCS), with +CA_PINS=1 (default), 2 or 0 (all pins)
 // and CA parity on (+CA_PAR=0: off, every error then reaches the device undetected). Each kind
-// gets a read-only window and a write-only window of full-line traffic with two errors; after
-// each window the device storage is scanned (write escapes and damaged lines counted, then
-// repaired), and clean reads follow, which must return OKAY with the model's data. Inside a
-// window every read must return correct data or an error response (scoreboard). One-pin errors
-// with parity are caught: the recovery must replay what the device ignored, so they must leave
-// no escape and no damaged line; other escapes are counted and printed. A kind whose command
-// the controller never issued fails the test.
+// gets a read-only and a write-only window (column kinds only the window of their traffic) of
+// full-line traffic with two errors; after each window the device storage is scanned (write
+// escapes and damaged lines counted, then repaired), and clean reads follow, which must return
+// OKAY with the model's data. Inside a window every read must return correct data or an error
+// response (scoreboard). One-pin errors with parity are caught: the recovery must replay what
+// the device ignored, so they must leave no escape and no damaged line; other escapes are
+// counted and printed. A kind whose command the controller never issued fails the test.
 class ard_test_ca_err extends ard_test_ca_base;
 
   int unsigned npins;
@@ -38,8 +38,13 @@ class ard_test_ca_err extends ard_test_ca_base;
       env.preload_range(region_base(p), int'(region_size / 40'(LINE_BYTES)));
     random_traffic(10, 1'b1, 30, 3);
     env.drain(drain_cycles);
+    env.wait_dram_idle();
     foreach (kinds[k]) begin
       for (int w = 0; w < 2; w++) begin
+        // Column kinds only where their traffic is: reads in the read window, writes in the
+        // write window.
+        if (w == 1 && (kinds[k] == "RD_NOAP" || kinds[k] == "RDA")) continue;
+        if (w == 0 && (kinds[k] == "WR_NOAP" || kinds[k] == "WRA")) continue;
         det0 = env.ddr.n_ca_inj_det;
         ca_window(npins, kinds[k], 2, (w == 0) ? 0 : 100, applied);
         scan(1'b1, esc, dmg);
