@@ -52,16 +52,60 @@ class ard_ddr4_cfg;
   int unsigned num_ranks;
   int unsigned num_dq;
   int unsigned dev_w;
-  // tREFI overdue check (9 x tREFI without REF); off until the refresh manager exists
+  // Refresh rules (ard_ddr4_rank::check_refi); off until the refresh manager exists. The debt
+  // of a rank (refreshes due by elapsed time outside self-refresh, less refreshes issued) must
+  // stay within [-8, 8] tREFI of the 1x mode; self-refresh stops the clock of the debt, so the
+  // refreshes postponed before SRE and those due after SRX count together. With refresh_loss a
+  // rank that goes beyond the limit loses its data.
   bit          check_refresh;
+  bit          refresh_loss;
+  // Fine granularity refresh: 1, 2 or 4 (tRFC1/2/4, tREFI, /2, /4); with fgr_from_mr the mode
+  // comes from the MR3 the rank received (A8:A6), else from fgr_mode.
+  int unsigned fgr_mode;
+  bit          fgr_from_mr;
+  int unsigned rfc2;
+  int unsigned rfc4;
+  // Power states: DLL lock after SRX (tXSDLL) and after a DLL reset; ZQ calibration required
+  // between SRX and the next column command (check_zq_after_srx).
+  int unsigned dllk;
+  bit          check_zq_after_srx;
+  // Initialization (JESD79-4 power-up): with init_skip the DRAM counts as initialized outside
+  // the controller (no checks); otherwise RESET_n low for t_reset_l, CKE high t_cke_wait after
+  // RESET_n rises, tXPR to the first MRS, MR3, MR6, MR5, MR4, MR2, MR1, MR0, ZQCL and tZQinit,
+  // tDLLK from the DLL reset to the first read; any other command before that is a violation.
+  bit          init_skip;
+  int unsigned t_reset_l;        // nCK (200 us at power-up)
+  int unsigned t_cke_wait;       // nCK (500 us)
+  int unsigned xpr;              // tXPR = max(5 nCK, tRFC1 + 10 ns)
+  int unsigned zqinit;           // tZQinit
   // ALERT_n figures of the model (DDR4-3200 ranges in the test plan)
   int unsigned par_alert_on;     // tPAR_ALERT_ON beyond PL
   int unsigned par_alert_pw;     // tPAR_ALERT_PW
   int unsigned crc_alert_lat;    // tCRC_ALERT
   int unsigned crc_alert_pw;     // tCRC_ALERT_PW
-  // PHY handshakes (controller cycles)
+  // PHY handshakes (controller cycles). An acknowledge delay is drawn per request from
+  // [delay, delay_max] (delay_max below delay: the fixed delay); *_missing: never answered.
   int unsigned init_delay;       // dfi_init_start to dfi_init_complete
-  int unsigned upd_ack_delay;    // dfi_ctrlupd_req / dfi_lp_*_req to their acknowledge
+  bit          init_missing;     // dfi_init_complete never rises
+  int unsigned upd_ack_delay;    // default of ctrlupd_ack_delay and lp_ack_delay
+  int          ctrlupd_ack_delay;  // dfi_ctrlupd_req to dfi_ctrlupd_ack (-1: upd_ack_delay)
+  int unsigned ctrlupd_ack_max;
+  bit          ctrlupd_ack_missing;
+  int          lp_ack_delay;     // dfi_lp_ctrl_req / dfi_lp_data_req to dfi_lp_ack (-1: default)
+  int unsigned lp_ack_max;
+  bit          lp_ack_missing;
+  // PHY update requests at random times (phyupd_auto): a request of a type drawn from
+  // phyupd_types (bit per type 0..3) is raised phyupd_gap_min..max cycles after the previous
+  // one ended and held phyupd_hold[type] cycles after dfi_phyupd_ack.
+  bit          phyupd_auto;
+  bit [3:0]    phyupd_types;
+  int unsigned phyupd_gap_min;
+  int unsigned phyupd_gap_max;
+  int unsigned phyupd_hold[4];
+  // DFI update protocol checks: no command or data enable while an update is acknowledged
+  // (dfi_ctrlupd_req with its ack, dfi_phyupd_ack) and dfi_phyupd_ack held until the request
+  // drops.
+  bit          check_dfi_upd;
 
   function new(int unsigned num_ranks, int unsigned num_dq, int unsigned dev_w);
     this.num_ranks = num_ranks;
@@ -106,12 +150,37 @@ class ard_ddr4_cfg;
     wr_crc_en      = 1'b0;
     gear_down_en   = 1'b0;
     check_refresh  = 1'b0;
+    refresh_loss   = 1'b1;
+    fgr_mode       = 1;
+    fgr_from_mr    = 1'b0;
+    rfc2           = 416;   // 8 Gb: 260 ns
+    rfc4           = 256;   // 8 Gb: 160 ns
+    dllk           = 1024;  // DDR4-3200
+    check_zq_after_srx = 1'b0;
+    init_skip      = 1'b1;
+    t_reset_l      = 320000;
+    t_cke_wait     = 800000;
+    xpr            = 576;
+    zqinit         = 1024;
     par_alert_on   = 10;
     par_alert_pw   = 128;
     crc_alert_lat  = 8;
     crc_alert_pw   = 8;
     init_delay     = 16;
+    init_missing   = 1'b0;
     upd_ack_delay  = 2;
+    ctrlupd_ack_delay = -1;
+    ctrlupd_ack_max = 0;
+    ctrlupd_ack_missing = 1'b0;
+    lp_ack_delay   = -1;
+    lp_ack_max     = 0;
+    lp_ack_missing = 1'b0;
+    phyupd_auto    = 1'b0;
+    phyupd_types   = 4'hf;
+    phyupd_gap_min = 2000;
+    phyupd_gap_max = 8000;
+    foreach (phyupd_hold[i]) phyupd_hold[i] = 16 * (i + 1);
+    check_dfi_upd = 1'b1;
     set_dfi_latencies();
   endfunction
 
@@ -121,6 +190,12 @@ class ard_ddr4_cfg;
   endfunction
   function int unsigned wl();
     return al + cwl + (ca_parity_en ? pl : 0);
+  endfunction
+  // Write latency between two commands: CA parity delays every command inside the device by PL,
+  // so PL cancels in command-to-command rules (tWR, tWTR, auto-precharge); it counts where CKE,
+  // which PL does not delay, follows a burst (power-down entry) and for the data on the bus.
+  function int unsigned wl_cmd();
+    return al + cwl;
   endfunction
   // Write-CRC adder to tWR and tWTR_S/L.
   function int unsigned crc_add();
