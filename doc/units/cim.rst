@@ -198,9 +198,9 @@ neither lost nor answered with wrong data. The timing engine, the write path and
 path follow the scheduler's commands, blocked ones included (the timing engine is therefore
 more conservative after a block, never less).
 
-The write data of a blocked WR still leaves the write path on its data phases (``dfi_wrdata_en``
-without a WR on the bus); the DRAM ignores it, and the device model of the testbench reports it
-as a DFI error (``DFI_WREN``), which a test that plants blocks must accept.
+The write path sends the data of every WR of the scheduler; for a blocked WR, ``ard_dfi_cmd``
+builds a mask of its data phases (``tphy_wrlat`` after its phase, 4 or 5 phases) and ``ard_ddrc``
+clears ``dfi_wrdata_en`` on them, so no write data goes out without its WR.
 
 Alert window
 ============

@@ -10,11 +10,19 @@ started by a command) and ``ard_dfi_cmd_dly`` (a programmable delay of a per-pha
 Interfaces
 ==========
 
-Inputs: ``i_row_cmd``, ``i_col_cmd`` (each with its phase, never the same phase), ``i_cke``
-(per rank, from the power manager and the initialization sequencer), ``i_reset_n``, and the
-registers ``i_dfi`` (ODT maps, ``trddata_en``, ``ca_parity_en``, ``wr_crc_en``) and ``i_tim``
-(CL, CWL, preambles). Outputs: the DFI command signals per phase (see the block
-specification, "DFI conventions") and ``dfi_rddata_en`` / ``dfi_rddata_cs_n`` per phase.
+Inputs: ``i_row_cmd``, ``i_col_cmd`` (each with its phase, never the same phase), the final
+commands of the command integrity monitor ``ard_cim`` (the scheduler's registered commands after
+the monitor's injection and blocking: a blocked command has ``valid`` low and leaves a deselect
+on its phase), ``i_par_inv`` (per phase, invert the CA parity: the monitor's diagnostic
+injection), ``i_wr_drop`` / ``i_wr_drop_phase`` (a WR of the scheduler that the monitor
+blocked), ``i_cke`` (per rank, from the power manager and the initialization sequencer),
+``i_reset_n``, and the registers ``i_dfi`` (ODT maps, ``trddata_en``, ``tphy_wrlat``,
+``ca_parity_en``, ``wr_crc_en``) and ``i_tim`` (CL, CWL, preambles). Outputs: the DFI command
+signals per phase (see the block specification, "DFI conventions"), ``dfi_rddata_en`` /
+``dfi_rddata_cs_n`` per phase, and ``o_wrdata_mask``: per phase, the data phases of a blocked WR
+(``tphy_wrlat`` phases after its phase, 4 phases, 5 with write CRC), with which ``ard_ddrc``
+clears ``dfi_wrdata_en`` (and sets ``dfi_wrdata_cs_n``) of the write path, since the write path
+sends the data of every WR of the scheduler.
 
 Latency: a command in the inputs in cycle *c* is on the DFI in cycle *c+1*. Every output is a
 register.
@@ -44,7 +52,15 @@ PREA and REF).
 
 CA parity: with ``ca_parity_en`` set, every phase carries the even parity over ACT_n, A17..A0
 (RAS_n, CAS_n and WE_n included as A16..A14), BG and BA of that phase, idle phases included
-(their parity is 0); with it clear ``dfi_parity_in`` is 0.
+(their parity is 0); with it clear ``dfi_parity_in`` is 0. The parity is that of the final
+command, after the monitor's blocking: the parity of each slot's command is formed from its
+fields in parallel with the monitor's checks, and the phase multiplexer (row command, column
+command or deselect, by the final ``valid``) selects it, so the block decision only drives the
+last multiplexer before the output register. ``i_par_inv`` inverts the parity of its phase (with
+``ca_parity_en`` set). DDR4 samples PAR with the command on the same clock; the parity latency
+PL (``tim.pl``) delays the command's execution inside the device, which the read and write
+latencies of the DFI settings include (``trddata_en``, ``tphy_wrlat``), and needs no change of
+the parity timing here.
 
 CKE
 ===

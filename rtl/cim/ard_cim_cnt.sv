@@ -52,17 +52,30 @@ module ard_cim_cnt
     // verilator lint_on CMPCONST
   endfunction
 
+  // The load enables (the monitor's block decision) arrive late: the compares are formed from
+  // the load values alone and the enables only select.
+  logic gt_a;
+  logic gt_b;
+  logic b_over_a;
+  logic take_a;
+  logic take_b;
+
   always_comb begin
-    dec     = next_of(nck_t'(val_r));
-    ld_a    = i_ld_a ? next_of(i_val_a) : '0;
-    ld_b    = i_ld_b ? next_of(i_val_b) : '0;
-    val_nxt = dec[W-1:0];
-    tag_nxt = tag_r;
-    if (ld_a > dec) begin
+    dec      = next_of(nck_t'(val_r));
+    ld_a     = next_of(i_val_a);
+    ld_b     = next_of(i_val_b);
+    gt_a     = ld_a > dec;
+    gt_b     = ld_b > dec;
+    b_over_a = ld_b > ld_a;
+    take_b   = i_ld_b && gt_b && (!i_ld_a || b_over_a);
+    take_a   = i_ld_a && gt_a && !take_b;
+    val_nxt  = dec[W-1:0];
+    tag_nxt  = tag_r;
+    if (take_a) begin
       val_nxt = ld_a[W-1:0];
       tag_nxt = i_tag_a;
     end
-    if ((ld_b > dec) && (ld_b > ld_a)) begin
+    if (take_b) begin
       val_nxt = ld_b[W-1:0];
       tag_nxt = i_tag_b;
     end

@@ -418,6 +418,7 @@ module ard_cim_state
     logic [1:0] any_tag;
     logic       idle_ap;
     nck_t       idle_ap_val;
+    logic       pre_open;     // the PRE of this cycle closes an open bank of the rank
 
     always_comb begin
       any_ld  = row_here && (r_zqcs || r_zqcl || r_pdx || r_srx);
@@ -439,8 +440,14 @@ module ard_cim_state
     // Auto-precharge of a RDA/WRA to an open bank of this rank: tRP before REF/MRS/ZQ/SRE from
     // its start (the bank's own ACT counter holds the same time).
     always_comb begin
+      pre_open    = 1'b0;
       idle_ap     = 1'b0;
       idle_ap_val = '0;
+      for (int k = 0; k < BANKS_PER_RANK; k++) begin
+        if ({i_row.bg, i_row.ba} == RBANK_W'(k)) begin
+          pre_open = open_r[r*BANKS_PER_RANK+k];
+        end
+      end
       for (int k = 0; k < BANKS_PER_RANK; k++) begin
         if (col_here && c_ap && c_any && ({i_col.addr.bg, i_col.addr.ba} == RBANK_W'(k))) begin
           idle_ap     = open_r[r*BANKS_PER_RANK+k];
@@ -523,7 +530,7 @@ module ard_cim_state
     ) u_idle (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_ld_a (row_here && (r_pre || r_prea) && o_rank[r].open_any),
+      .i_ld_a (row_here && ((r_pre && pre_open) || (r_prea && o_rank[r].open_any))),
       .i_val_a(at_phase(i_dly.rp, i_row.phase)),
       .i_tag_a(1'b0),
       .i_ld_b (idle_ap),

@@ -1,9 +1,9 @@
 // ard_cim_tcopy: the monitor's own copy of the timing, DFI and scheduler registers, with parity,
 // and the derived delay set of its checks.
 // Function: decodes the register write stream for the TIM_*, TIM_PREAMBLE, DFI_* and SCHED_*
-// registers (the same accepted writes that the register file stores) into a private copy,
-// reset to csr_cfg_default(CFG), and keeps one even-parity bit per register word, written with
-// the word. Every cycle each word is checked against its parity bit; a mismatch is reported
+// registers (the same accepted writes that the register file stores) into a private copy of
+// the register words, reset to csr_cfg_default(CFG), and keeps one even-parity bit per word,
+// written with the word. Every cycle each word is checked against its parity bit; a mismatch is reported
 // as a level (o_par_err) until the word is written again. i_flip_valid inverts parity bit
 // i_flip_idx (diagnostic injection). The derived delays (ard_cim_pkg::cim_dly_t) are formed
 // from the copy and registered.
@@ -60,56 +60,40 @@ module ard_cim_tcopy
     return a;
   endfunction
 
-  // The copy lives in a csr_cfg_t whose other sub-structs stay at their (constant) defaults,
-  // so that the register map's own packing functions are the only definition of the fields.
+  // The copy is kept as the register words themselves (only their implemented bits), so that
+  // the parity of a word is the XOR of its bits; the fields are unpacked from the words with
+  // the register map's layout (ard_regs_map_pkg::cfg_read / cfg_write).
   localparam csr_cfg_t CFG_DEFAULT = csr_cfg_default(CFG);
+  localparam csr_cfg_t CFG_ONES = '1;
 
-  tim_cfg_t   tim_r;
-  dfi_cfg_t   dfi_r;
-  sched_cfg_t sched_r;
-  logic [NW-1:0] par_r;
-  csr_cfg_t   cur;
-  csr_cfg_t   upd;
-  logic       hit;
+  function automatic reg_data_t word_mask(input int unsigned k);
+    return cfg_read(CFG_ONES, word_addr(k));
+  endfunction
 
-  always_comb begin
-    cur       = CFG_DEFAULT;
-    cur.tim   = tim_r;
-    cur.dfi   = dfi_r;
-    cur.sched = sched_r;
-    upd       = cfg_write(cur, i_wr_addr, i_wr_data, i_wr_strb);
-    hit       = 1'b0;
-    for (int k = 0; k < NW; k++) begin
-      hit |= (i_wr_addr == word_addr(k));
-    end
-  end
+  function automatic reg_data_t word_reset(input int unsigned k);
+    return cfg_read(CFG_DEFAULT, word_addr(k));
+  endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tim_r   <= CFG_DEFAULT.tim;
-      dfi_r   <= CFG_DEFAULT.dfi;
-      sched_r <= CFG_DEFAULT.sched;
-    end else if (i_wr_valid && hit) begin
-      tim_r   <= upd.tim;
-      dfi_r   <= upd.dfi;
-      sched_r <= upd.sched;
-    end
-  end
-
-  // Parity per word: written with the word (from the merged value), checked every cycle.
-  logic [NW-1:0] par_nxt;
-  logic [NW-1:0] par_bad;
+  reg_data_t [NW-1:0] word_r;
+  logic      [NW-1:0] par_r;
+  reg_data_t [NW-1:0] word_nxt;
+  logic      [NW-1:0] par_nxt;
+  logic      [NW-1:0] par_bad;
+  logic      [NW-1:0] wr_hit;
 
   always_comb begin
     for (int k = 0; k < NW; k++) begin
-      par_nxt[k] = par_r[k];
-      if (i_wr_valid && (i_wr_addr == word_addr(k))) begin
-        par_nxt[k] = ^cfg_read(upd, word_addr(k));
+      wr_hit[k]   = i_wr_valid && (i_wr_addr == word_addr(k));
+      word_nxt[k] = word_r[k];
+      par_nxt[k]  = par_r[k];
+      if (wr_hit[k]) begin
+        word_nxt[k] = merge_strb(word_r[k], i_wr_data, i_wr_strb) & word_mask(k);
+        par_nxt[k]  = ^word_nxt[k];
       end
       if (i_flip_valid && (i_flip_idx == 6'(k))) begin
         par_nxt[k] = !par_nxt[k];
       end
-      par_bad[k] = par_r[k] != ^cfg_read(cur, word_addr(k));
+      par_bad[k] = par_r[k] != ^word_r[k];
     end
   end
 
@@ -118,18 +102,67 @@ module ard_cim_tcopy
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < NW; k++) begin
-        par_r[k] <= ^cfg_read(CFG_DEFAULT, word_addr(k));
+        word_r[k] <= word_reset(k);
+        par_r[k]  <= ^word_reset(k);
       end
       par_err_r <= 1'b0;
     end else begin
+      word_r    <= word_nxt;
       par_r     <= par_nxt;
       par_err_r <= |par_bad;
     end
   end
 
   assign o_par_err = par_err_r;
-  assign o_dfi     = dfi_r;
-  assign o_sched   = sched_r;
+
+  // Fields (layout of ard_regs_map_pkg::cfg_read)
+  localparam int unsigned W_PRE = NUM_TIM;
+  localparam int unsigned W_DFI = NUM_TIM + 1;
+  localparam int unsigned W_SCHED = NUM_TIM + 1 + NUM_DFI_REGS;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // (tREFI belongs to the refresh manager; tCKSRE and tCKSRX are not rules of the monitor: they
+  // are parity-checked with their words only)
+  tim_cfg_t   tim_r;
+  // verilator lint_on UNUSEDSIGNAL
+  dfi_cfg_t   dfi_r;
+  sched_cfg_t sched_r;
+  logic [NUM_TIM-1:0][TIM_W-1:0] tim_words;
+
+  always_comb begin
+    // tim_cfg_t lists cl first (most significant): register TIM_BASE + 4i is field i.
+    for (int i = 0; i < NUM_TIM; i++) begin
+      tim_words[NUM_TIM-1-i] = word_r[i][TIM_W-1:0];
+    end
+    tim_r                    = '0;
+    tim_r[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W] = tim_words;
+    tim_r.rd_pre2            = word_r[W_PRE][0];
+    tim_r.wr_pre2            = word_r[W_PRE][1];
+    dfi_r                    = '0;
+    dfi_r.tphy_wrlat         = word_r[W_DFI][TIM_W-1:0];
+    dfi_r.trddata_en         = word_r[W_DFI+1][TIM_W-1:0];
+    dfi_r.tphy_rdlat         = word_r[W_DFI+2][TIM_W-1:0];
+    {dfi_r.rd_odt_map, dfi_r.wr_odt_map} = word_r[W_DFI+3];
+    dfi_r.ca_parity_en       = word_r[W_DFI+4][DFI_CTRL_CA_PARITY_BIT];
+    dfi_r.wr_crc_en          = word_r[W_DFI+4][DFI_CTRL_WR_CRC_BIT];
+    dfi_r.gear_down_en       = word_r[W_DFI+4][DFI_CTRL_GEAR_DOWN_BIT];
+    dfi_r.init_skip          = word_r[W_DFI+4][DFI_CTRL_INIT_SKIP_BIT];
+    dfi_r.rank_en            = word_r[W_DFI+4][DFI_CTRL_RANK_EN_LSB+:MAX_RANKS];
+    sched_r                  = '0;
+    sched_r.wr_hi_wm         = word_r[W_SCHED][6:0];
+    sched_r.wr_lo_wm         = word_r[W_SCHED][14:8];
+    sched_r.rd_min_batch     = word_r[W_SCHED][22:16];
+    sched_r.wr_min_batch     = word_r[W_SCHED][30:24];
+    sched_r.starve_cap       = word_r[W_SCHED+1][11:0];
+    sched_r.page_policy      = page_policy_e'(word_r[W_SCHED+1][13:12]);
+    sched_r.page_hist_thr    = word_r[W_SCHED+1][19:16];
+    sched_r.rsv_rmw          = word_r[W_SCHED+1][23:20];
+    sched_r.rsv_scrub        = word_r[W_SCHED+1][27:24];
+    sched_r.wr_retire_dly    = word_r[W_SCHED+2][11:0];
+  end
+
+  assign o_dfi   = dfi_r;
+  assign o_sched = sched_r;
 
   // ---------------------------------------------------------------------------------------------
   // Derived delays (doc/units/cim.rst, "Rules"). Every register is saturated first so that no
