@@ -5,13 +5,12 @@
 // Shared package constants: a configuration uses only the constants that apply to it (the other
 // configuration's parameter set, maintenance port numbers used by requesters not yet built).
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ard_pkg.sv"
-// The injection kinds of units not yet built (command monitor, port parity) are defined with
-// the register map.
+// The injection kinds of units not yet built (port parity) are defined with the register map.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ard_csr_pkg.sv" -match "*INJ_*"
 
 // Top-level inputs and unit outputs consumed by units that are not yet built (refresh and power
-// manager, command integrity monitor with ALERT_n recovery, scrub and error log, DFI sequencer,
-// safety supervisor); each is listed in README.md under "Not yet built".
+// manager, scrub and error log, DFI sequencer, safety supervisor with the fault collector that
+// takes the monitor's cim_fault_* pulses); each is listed in README.md under "Not yet built".
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_test_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_init_complete'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/ard_ddrc.sv" -match "*'i_dfi_ctrlupd_ack'*"
