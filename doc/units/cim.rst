@@ -311,3 +311,23 @@ field, ``CIM_INJ_XOR`` the pattern. Kinds:
 
 With "once", one injection per restart; otherwise every *n*-th command. ``CIM_STATUS[9]`` records
 that an injection was applied.
+
+Verification
+============
+
+The monitor's unit testbench (with its own checker) and the top-level CA-error tests of the
+test plan are written from this page, independently of the design. The directed bring-up test
+``cim_recovery`` (``dv/tests/ard_test_cim_recovery.svh``, CA parity on, PL = 0) plants one CA
+parity error through the monitor's injection and then, with blocking on, one ACT turned into an
+SRX, and checks the monitor's status, record and counters, the scoreboard and the device model.
+
+Run (``python3 dv/run_tests.py --build build --jobs 1 --only <test>``): ``cim_recovery`` on both
+configurations, and ``smoke``, ``gear_down``, ``rand_timing`` (seeds 1, 5), ``rank_mix`` (seeds
+1, 3), ``reset``, ``regs``, ``wr_crc`` and ``par_err`` on server-rdimm: all pass, and the
+monitor flags nothing in the tests without injection (every violation is printed in the
+simulation log). In ``cim_recovery`` one alert and two recoveries run, 9 writes are re-pended
+(server-rdimm) and the data stays correct, but about half of the read lines of the two fault
+phases end in SLVERR after their retries (the device model counts 464 RD commands for about
+200 read lines): a weakness still to be analysed; the scoreboard accepts error responses while
+faults are planted. Not run: ``make elab``, the other top-level tests, automotive-x8 beyond
+``cim_recovery``.
