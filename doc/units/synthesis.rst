@@ -209,6 +209,14 @@ register (i2r), register to output (r2o) and input to output (i2o).
      - 1569.1 (16)
      - 95.6
 
+ard_refresh at server-rdimm, commit ``ef41d6d``, 2026-12-19
+(``syn/run_unit.sh ard_refresh server_rdimm ef41d6d``): 6,679 cells, 685 registers, worst
+setup slack 1089.6 ps (input to output, 9 levels, ``i_ureg_addr[5]`` -> ``o_reg_rdata[11]``,
+the register read multiplexer), register to register 1645.3 ps (15 levels,
+``g_rank[1].u_rank.o_busy_cnt[1]`` -> ``g_rank[1].u_rank.o_cmd[2]``), input to register
+1215.2 ps (16 levels, ``i_cfg`` -> ``zq_cnt_r[17]``), register to output 1446.7 ps, hold
+95.7 ps.
+
 ard_sched at automotive-x8, tree ``431bebe``: 18,257 cells, 702 registers, worst setup slack
 601.5 ps (input to register, 29 levels, ``i_rq_addr[221]`` -> ``u_bank.rem_r[8]``), register to
 register 989.9 ps (30 levels, ``o_col_cmd[30]`` -> ``u_bank.rem_r[8]``), hold 97.7 ps.
