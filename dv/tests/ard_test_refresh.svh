@@ -20,7 +20,9 @@ class ard_test_refresh extends ard_test_base;
   localparam bit [31:0] REF_CTRL_BASE = 32'h0003_0881;  // reset value: 8 / 8, ZQ on
   localparam bit [31:0] REF_CTRL_P4 = 32'h0003_0041;  // 4 postponed, none pulled in
   localparam int unsigned PRELOAD_LINES = 512;
-  localparam bit [39:0] PRELOAD_SPAN = 40'(PRELOAD_LINES * LINE_BYTES) - 40'h200;
+  // Offsets are folded into the preloaded lines modulo a multiple of 4 KiB, so that a burst
+  // keeps its legal alignment and does not cross a 4 KiB boundary.
+  localparam bit [39:0] PRELOAD_SPAN = 40'(PRELOAD_LINES * LINE_BYTES) - 40'h1000;
 
   // DFI observation (controller cycles)
   longint      cyc;
@@ -129,7 +131,7 @@ class ard_test_refresh extends ard_test_base;
               int unsigned rk;
               rk = (r < 0) ? $urandom_range(NR - 1) : r;
               t = rand_txn(pp, 1'b1, wr_pct, 7);
-              // Inside the preloaded lines (the span keeps 512-byte alignment for WRAP).
+              // Inside the preloaded lines.
               t.addr = rank_addr(rk, pp, (t.addr - region_base(pp)) % PRELOAD_SPAN);
               env.drv[pp].submit(t);
             end
@@ -198,7 +200,7 @@ class ard_test_refresh extends ard_test_base;
     // ----------------------------------------------------------------------------------------
     wr_reg(A_REF_CTRL, REF_CTRL_P4);
     t0 = cyc;
-    traffic(0, 450, 40);
+    while (cyc - t0 < 6 * refi_cyc) traffic(0, 100, 40);
     t1 = cyc;
     $display("refresh test: phase 1 %0d cycles (%0d intervals)", t1 - t0, (t1 - t0) / refi_cyc);
     if ((t1 - t0) < 5 * refi_cyc) fail("phase 1 shorter than five refresh intervals");
@@ -237,8 +239,8 @@ class ard_test_refresh extends ard_test_base;
       exit0[r] = n_exit[r];
     end
     lp0 = n_lp_ack;
-    wr_reg(A_REF_PD_IDLE, 32'd64);
     wr_reg(A_REF_CTRL, REF_CTRL_BASE | (32'h1 << 20));  // lp_pd_en
+    wr_reg(A_REF_PD_IDLE, 32'd64);
     wait_cycles(3 * refi_cyc);
     for (int r = 0; r < NR; r++) begin
       if (n_pde[r] == pde0[r]) fail($sformatf("rank %0d: no power-down entry when idle", r));

@@ -53,6 +53,8 @@ module ard_refresh_lp
   logic          ack_r;
   logic          tmo_nxt;
   logic          tmo_r;
+  logic          fail_r;          // this low-power period's request timed out
+  logic          fail_nxt;
   logic          hs_en;
 
   // The PHY's acknowledge is registered before use (it comes from another block).
@@ -74,6 +76,7 @@ module ard_refresh_lp
     wakeup_nxt = wakeup_r;
     ckdis_nxt  = ckdis_r;
     tmo_nxt    = 1'b0;
+    fail_nxt   = fail_r && (state_r != LP_IDLE);
     unique case (state_r)
       LP_IDLE: begin
         if (i_all_lp && !i_wake) begin
@@ -108,6 +111,7 @@ module ard_refresh_lp
           state_nxt = LP_DROP;
           req_nxt   = 1'b0;
           tmo_nxt   = 1'b1;
+          fail_nxt  = 1'b1;
         end
       end
       LP_ON: begin
@@ -122,10 +126,17 @@ module ard_refresh_lp
         end
       end
       LP_HOLD: begin
+        // The handshake starts also when it is enabled during the low-power period, but not
+        // again after a timeout in the same period.
         if (i_wake || !i_all_lp) begin
           state_nxt = LP_CLK_ON;
           ck_nxt    = ckdis_r ? i_cksrx_cyc : '0;
           ckdis_nxt = 1'b0;
+        end else if (hs_en && !fail_r) begin
+          state_nxt  = LP_REQ;
+          req_nxt    = 1'b1;
+          tmr_nxt    = '0;
+          wakeup_nxt = i_all_sr ? i_cfg.lp_wakeup_sr : i_cfg.lp_wakeup_pd;
         end
       end
       LP_CLK_ON: begin
@@ -146,6 +157,7 @@ module ard_refresh_lp
       wakeup_r <= '0;
       ckdis_r  <= 1'b0;
       tmo_r    <= 1'b0;
+      fail_r   <= 1'b0;
     end else begin
       state_r  <= state_nxt;
       tmr_r    <= tmr_nxt;
@@ -154,6 +166,7 @@ module ard_refresh_lp
       wakeup_r <= wakeup_nxt;
       ckdis_r  <= ckdis_nxt;
       tmo_r    <= tmo_nxt;
+      fail_r   <= fail_nxt;
     end
   end
 
