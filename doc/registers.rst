@@ -595,6 +595,12 @@ ECC, refresh, injection (ecc, refr, inject)
      - RW
      - 0x00061A80
      - [31:0] cycles allowed from quiesce request to acknowledge (0: no check; past it: fault)
+   * - 0x41C
+     - REF_IDLE
+     - RW
+     - 0x00000100
+     - [15:0] cycles without queue entries before a rank pays postponed REFs or pulls REFs in
+       (urgent REFs do not wait)
    * - 0x440
      - INJ_CTRL
      - RW

@@ -229,6 +229,7 @@
 #define ARD_REF_LP_TMO_MASK             0xFFFF0000u
 #define ARD_REF_LP_TMO_SHIFT            16u
 #define ARD_REG_REF_QUIESCE_TMO         0x418u
+#define ARD_REG_REF_IDLE                0x41Cu  /* [15:0] idle cycles before a non-urgent REF */
 
 /* Refresh and power manager: status, commands and counters */
 #define ARD_REG_REF_STATUS              0x600u

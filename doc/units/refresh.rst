@@ -26,7 +26,7 @@ Interfaces
      - meaning
    * - ``i_cfg``
      - in
-     - ``ref_cfg_t`` (REF_CTRL .. REF_QUIESCE_TMO)
+     - ``ref_cfg_t`` (REF_CTRL .. REF_IDLE)
    * - ``i_tim``
      - in
      - tREFI, tRFC (1x), tZQCS, tZQCL, tCKSRE, tCKSRX
@@ -88,9 +88,11 @@ Refresh
   most 8 postponed, at most 8 pulled in). A second count holds the ticks since the last REF.
 * **When a REF is asked for.** Urgent when the debt reaches the postponement limit
   (REF_CTRL[7:4], at most 8) or 8 ticks have passed since the last REF (DDR4 allows at most
-  9 x tREFI between two REFs, also when pulled-in REFs are used up). Otherwise only while the
-  rank has no queue entries: postponed REFs are paid and up to the pull-in limit
-  (REF_CTRL[11:8]) are pulled in. A busy rank therefore postpones up to the limit.
+  9 x tREFI between two REFs, also when pulled-in REFs are used up). Otherwise only once the
+  rank has had no queue entries for REF_IDLE cycles (256 by default): postponed REFs are paid
+  and up to the pull-in limit (REF_CTRL[11:8]) are pulled in. A busy rank therefore postpones
+  up to the limit, and a sparse request stream (gaps below REF_IDLE) does not meet a
+  pulled-in REF (each REF needs the rank's banks closed and holds the rank for tRFC).
 * **Urgent request.** ``o_mnt_urgent``: the scheduler closes the rank's banks (drain PREA),
   and issues no ACT and no column command to the rank until the REF is issued.
 * **Non-urgent requests** wait until the rank's own tRFC (or tZQ) since its last REF (ZQ) has
@@ -175,7 +177,7 @@ Registers
 =========
 
 Settings: REF_CTRL, REF_ZQ_INTERVAL, REF_PD_IDLE, REF_SR_IDLE, REF_RFC, REF_LP,
-REF_QUIESCE_TMO (configuration registers). Unit registers 0x600-0x65C: state of the quiesce
+REF_QUIESCE_TMO, REF_IDLE (configuration registers). Unit registers 0x600-0x65C: state of the quiesce
 and low-power handshakes, per-rank power state, requested command, debt, intervals since the
 last REF, pending ZQ and software REF, idle counter, REF count, busy counter, self-refresh
 entries, the tick counter, the ZQ timer, the handshake timers, REF_CMD and REF_PWR_CTRL

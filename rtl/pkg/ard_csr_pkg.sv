@@ -140,6 +140,7 @@ package ard_csr_pkg;
     logic [31:0]      zq_interval;       // cycles between ZQCS
     logic [15:0]      pd_idle;           // idle cycles before precharge power-down, 0 = off
     logic [23:0]      sr_idle;           // idle cycles before self-refresh, 0 = off
+    logic [15:0]      ref_idle;          // idle cycles before a postponed or pulled-in REF
     logic [TIM_W-1:0] rfc2;              // tRFC2 (nCK), 2x mode
     logic [TIM_W-1:0] rfc4;              // tRFC4 (nCK), 4x mode
     logic [3:0]       lp_wakeup_pd;      // dfi_lp_wakeup in power-down
@@ -320,6 +321,7 @@ package ard_csr_pkg;
     c.refr.zq_interval      = 32'd51_200_000;  // 128 ms at 400 MHz
     c.refr.pd_idle          = 16'd0;
     c.refr.sr_idle          = 24'd0;
+    c.refr.ref_idle         = 16'd256;
     c.refr.fgr_mode         = FGR_1X;
     c.refr.temp_2x          = 1'b0;
     c.refr.zq_en            = 1'b1;

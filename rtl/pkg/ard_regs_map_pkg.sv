@@ -57,6 +57,7 @@ package ard_regs_map_pkg;
     REG_REF_RFC = 12'h410,  // [15:0] tRFC2, [31:16] tRFC4
     REG_REF_LP = 12'h414,  // [3:0] wakeup in power-down, [7:4] in self-refresh, [31:16] timeout
     REG_REF_QUIESCE_TMO = 12'h418,
+    REG_REF_IDLE = 12'h41C,  // [15:0] idle cycles before a postponed or pulled-in REF
     REG_INJ_CTRL = 12'h440
   } reg_addr_e;
 
@@ -200,7 +201,7 @@ package ard_regs_map_pkg;
     hit |= in_range(addr, REG_DFI_TPHY_WRLAT, REG_DFI_CTRL);
     hit |= in_range(addr, REG_SCHED_WM, REG_SCHED_RETIRE) || (addr == REG_QOS_CTRL);
     hit |= in_range(addr, REG_QOS_CREDIT_BASE, REG_QOS_CREDIT_LAST) || (addr == REG_ECC_CTRL);
-    hit |= in_range(addr, REG_REF_CTRL, REG_REF_QUIESCE_TMO) || (addr == REG_INJ_CTRL);
+    hit |= in_range(addr, REG_REF_CTRL, REG_REF_IDLE) || (addr == REG_INJ_CTRL);
     // 0x11C lies between the selector registers and the XOR masks and is not mapped.
     return hit && (addr[1:0] == 2'b00) && (addr != 12'h11C);
   endfunction
@@ -358,6 +359,7 @@ package ard_regs_map_pkg;
           v[31:16] = c.refr.lp_tmo;
         end
         REG_REF_QUIESCE_TMO: v = c.refr.quiesce_tmo;
+        REG_REF_IDLE:        v[15:0] = c.refr.ref_idle;
         REG_INJ_CTRL: begin
           v[0]     = c.inject.en;
           v[1]     = c.inject.once;
@@ -469,6 +471,7 @@ package ard_regs_map_pkg;
           c.refr.lp_tmo       = v[31:16];
         end
         REG_REF_QUIESCE_TMO: c.refr.quiesce_tmo = v;
+        REG_REF_IDLE:        c.refr.ref_idle = v[15:0];
         REG_INJ_CTRL: begin
           c.inject.en      = v[0];
           c.inject.once    = v[1];

@@ -5,8 +5,8 @@
 // self-refresh) and the one maintenance command the rank asks for next. Priority while active:
 // urgent REF (debt at the postponement limit, or 8 intervals without REF), REFs that pay the
 // debt after a self-refresh exit, ZQ after self-refresh exit, quiesce close (PREA, or SRE),
-// software REF, ZQCS, self-refresh entry, idle REF (postponed ones and pull-in up to the
-// pull-in limit), power-down entry. In power-down, postponed REFs wait; a queue entry, an
+// software REF, ZQCS, self-refresh entry, idle REF after ref_idle idle cycles (postponed ones,
+// then pull-in up to the pull-in limit), power-down entry. In power-down, postponed REFs wait; a queue entry, an
 // urgent REF, a ZQ, a software request or a self-refresh entry wakes the rank (PDX). In
 // self-refresh the debt and the interval count stand still (DDR4: the postponed REFs before
 // entry and after exit together stay within 8) and a queue entry wakes the rank (SRX) unless
@@ -102,6 +102,7 @@ module ard_refresh_rank
   logic signed [DEBT_W-1:0]   pull_lim;
   logic                       urgent_ref;
   logic                       can_pull;
+  logic                       idle_ref;
   logic                       idle_pd;
   logic                       idle_sr;
   logic                       sr_want;
@@ -115,6 +116,7 @@ module ard_refresh_rank
     pull_lim = (i_cfg.ref_pullin_max > 4'd8) ? DEBT_LIMIT : $signed({1'b0, i_cfg.ref_pullin_max});
     urgent_ref = i_cfg.ref_en && ((debt_r >= post_lim) || (gap_r >= GAP_URGENT));
     can_pull   = (debt_r + pull_lim) > 5'sd0;
+    idle_ref   = !i_occupied && (idle_r >= 24'(i_cfg.ref_idle));
     idle_pd    = !i_occupied && (i_cfg.pd_idle != '0) && (idle_r >= 24'(i_cfg.pd_idle));
     idle_sr    = !i_occupied && (i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle);
     sr_want    = i_sr_hold || i_q_sr || idle_sr;
@@ -168,7 +170,7 @@ module ard_refresh_rank
             cmd_nxt = CMD_ZQCS;
           end else if (sr_want && !i_occupied) begin
             cmd_nxt = CMD_SRE;
-          end else if (!i_occupied && i_cfg.ref_en && can_pull) begin
+          end else if (idle_ref && i_cfg.ref_en && can_pull) begin
             cmd_nxt = CMD_REF;
           end else if (idle_pd && !i_q_close) begin
             cmd_nxt = CMD_PDE;

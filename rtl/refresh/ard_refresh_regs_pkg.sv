@@ -1,6 +1,6 @@
 // ard_refresh_regs_pkg: registers owned by the refresh and power manager (ard_refresh):
 // addresses, access types, fields and reset values. The refresh settings REF_CTRL ..
-// REF_QUIESCE_TMO are configuration registers of the register file (ard_csr_pkg::ref_cfg_t);
+// REF_IDLE are configuration registers of the register file (ard_csr_pkg::ref_cfg_t);
 // this package holds the unit's own status, command and control registers (0x600-0x6FC).
 // Function: constants and functions only. The register file refuses or accepts an access by
 // refresh_reg_access; ard_refresh decodes the register write stream and returns read data for
