@@ -1,13 +1,14 @@
-// ard_test_refresh: refresh and power manager at the top level. Phases: (1) random traffic on
-// rank 0 while the other ranks idle, 4 postponed and none pulled in: refresh of the busy rank
-// postponed (a gap between two REFs beyond 1.5 tREFI, none beyond 5 tREFI), REF count of every
-// rank within 9 of the elapsed intervals; then idle with 8 pulled in: eight REFs or more on
-// every rank within one tREFI; (2) idle precharge power-down with the DFI low-power handshake (CKE low, request
-// acknowledged), then traffic to every rank (exit, data checked); (3) self-refresh on the idle
-// timer with DRAM clock disable and the handshake, then traffic (SRX, ZQCL after the exit,
-// data checked); (4) software ZQCS. Commands are decoded from the DFI by the test
-// itself; the device model checks every timing (tRFC, tXP, tXS, tCKE, refresh overdue) and
-// the scoreboard the data. The unit's REF counters must equal the REFs seen on the DFI.
+// ard_test_refresh: refresh and power manager at the top level. Phases: (1) random traffic
+// on rank 0 while the other ranks idle, 4 postponed and none pulled in: the busy rank
+// postpones (two REFs or more behind the elapsed intervals, no gap beyond 5 tREFI), REF count
+// of every rank within 9 of the elapsed intervals; then idle with 8 pulled in: eight REFs or
+// more on every rank within one tREFI; (2) idle precharge power-down with the DFI low-power
+// handshake (CKE low, request acknowledged), then traffic to every rank (exit, data checked);
+// (3) self-refresh on the idle timer with DRAM clock disable and the handshake, then traffic
+// (SRX, ZQ after the exit, data checked); (4) software ZQCS. Commands are decoded from the
+// DFI by the test itself; the device model checks every timing (tRFC, tXP, tXS, tCKE,
+// refresh overdue) and the scoreboard the data. The unit's REF counters must equal the REFs
+// seen on the DFI.
 class ard_test_refresh extends ard_test_base;
 
   localparam int unsigned NR = ard_tb_cfg_pkg::TB_NUM_RANKS;
@@ -205,10 +206,16 @@ class ard_test_refresh extends ard_test_base;
     $display("refresh test: phase 1 %0d cycles (%0d intervals)", t1 - t0, (t1 - t0) / refi_cyc);
     if ((t1 - t0) < 5 * refi_cyc) fail("phase 1 shorter than five refresh intervals");
     check_ref_counts("traffic", t0, t1, refi_cyc);
-    if (NR > 1) begin
-      if (max_gap(0, t0) <= (3 * refi_cyc) / 2) begin
-        fail($sformatf("busy rank 0: no REF postponed (largest gap %0d cycles)", max_gap(0, t0)));
-      end
+    // The busy rank postpones: at least two REFs fewer than the elapsed intervals (its debt
+    // sits at the limit of 4 once reached).
+    if (NR > 1 && refs_in(0, t0, t1) + 2 > (t1 - t0) / refi_cyc) begin
+      fail($sformatf(
+           "busy rank 0: no REF postponed (%0d REFs in %0d intervals)",
+           refs_in(
+               0, t0, t1
+           ),
+           (t1 - t0) / refi_cyc
+           ));
     end
     for (int r = 0; r < NR; r++) begin
       // Four postponed: at most five intervals, plus the drain of the busy rank.
