@@ -1,13 +1,14 @@
-// ard_test_refresh: refresh and power manager at the top level. Phases: (1) random traffic on
-// rank 0 while the other ranks idle, 4 postponed and none pulled in: refresh of the busy rank
-// postponed (a gap between two REFs beyond 1.5 tREFI, none beyond 5 tREFI), REF count of every
-// rank within 9 of the elapsed intervals; then idle with 8 pulled in: eight REFs or more on
-// every rank within one tREFI; (2) idle precharge power-down with the DFI low-power handshake (CKE low, request
-// acknowledged), then traffic to every rank (exit, data checked); (3) self-refresh on the idle
-// timer with DRAM clock disable and the handshake, then traffic (SRX, ZQCL after the exit,
-// data checked); (4) software ZQCS. Commands are decoded from the DFI by the test
-// itself; the device model checks every timing (tRFC, tXP, tXS, tCKE, refresh overdue) and
-// the scoreboard the data. The unit's REF counters must equal the REFs seen on the DFI.
+// ard_test_refresh: refresh and power manager at the top level. Phases: (1) random traffic
+// on rank 0 while the other ranks idle, 4 postponed and none pulled in: the busy rank
+// postpones (two REFs or more behind the elapsed intervals, no gap beyond 5 tREFI), REF count
+// of every rank within 9 of the elapsed intervals; then idle with 8 pulled in: eight REFs or
+// more on every rank within one tREFI; (2) idle precharge power-down with the DFI low-power
+// handshake (CKE low, request acknowledged), then traffic to every rank (exit, data checked);
+// (3) self-refresh on the idle timer with DRAM clock disable and the handshake, then traffic
+// (SRX, ZQ after the exit, data checked); (4) software ZQCS. Commands are decoded from the
+// DFI by the test itself; the device model checks every timing (tRFC, tXP, tXS, tCKE,
+// refresh overdue) and the scoreboard the data. The unit's REF counters must equal the REFs
+// seen on the DFI.
 class ard_test_refresh extends ard_test_base;
 
   localparam int unsigned NR = ard_tb_cfg_pkg::TB_NUM_RANKS;
@@ -20,7 +21,9 @@ class ard_test_refresh extends ard_test_base;
   localparam bit [31:0] REF_CTRL_BASE = 32'h0003_0881;  // reset value: 8 / 8, ZQ on
   localparam bit [31:0] REF_CTRL_P4 = 32'h0003_0041;  // 4 postponed, none pulled in
   localparam int unsigned PRELOAD_LINES = 512;
-  localparam bit [39:0] PRELOAD_SPAN = 40'(PRELOAD_LINES * LINE_BYTES) - 40'h200;
+  // Offsets are folded into the preloaded lines modulo a multiple of 4 KiB, so that a burst
+  // keeps its legal alignment and does not cross a 4 KiB boundary.
+  localparam bit [39:0] PRELOAD_SPAN = 40'(PRELOAD_LINES * LINE_BYTES) - 40'h1000;
 
   // DFI observation (controller cycles)
   longint      cyc;
@@ -129,7 +132,7 @@ class ard_test_refresh extends ard_test_base;
               int unsigned rk;
               rk = (r < 0) ? $urandom_range(NR - 1) : r;
               t = rand_txn(pp, 1'b1, wr_pct, 7);
-              // Inside the preloaded lines (the span keeps 512-byte alignment for WRAP).
+              // Inside the preloaded lines.
               t.addr = rank_addr(rk, pp, (t.addr - region_base(pp)) % PRELOAD_SPAN);
               env.drv[pp].submit(t);
             end
@@ -198,15 +201,21 @@ class ard_test_refresh extends ard_test_base;
     // ----------------------------------------------------------------------------------------
     wr_reg(A_REF_CTRL, REF_CTRL_P4);
     t0 = cyc;
-    traffic(0, 450, 40);
+    while (cyc - t0 < 6 * refi_cyc) traffic(0, 100, 40);
     t1 = cyc;
     $display("refresh test: phase 1 %0d cycles (%0d intervals)", t1 - t0, (t1 - t0) / refi_cyc);
     if ((t1 - t0) < 5 * refi_cyc) fail("phase 1 shorter than five refresh intervals");
     check_ref_counts("traffic", t0, t1, refi_cyc);
-    if (NR > 1) begin
-      if (max_gap(0, t0) <= (3 * refi_cyc) / 2) begin
-        fail($sformatf("busy rank 0: no REF postponed (largest gap %0d cycles)", max_gap(0, t0)));
-      end
+    // The busy rank postpones: at least two REFs fewer than the elapsed intervals (its debt
+    // sits at the limit of 4 once reached).
+    if (NR > 1 && refs_in(0, t0, t1) + 2 > (t1 - t0) / refi_cyc) begin
+      fail($sformatf(
+           "busy rank 0: no REF postponed (%0d REFs in %0d intervals)",
+           refs_in(
+               0, t0, t1
+           ),
+           (t1 - t0) / refi_cyc
+           ));
     end
     for (int r = 0; r < NR; r++) begin
       // Four postponed: at most five intervals, plus the drain of the busy rank.
@@ -237,8 +246,8 @@ class ard_test_refresh extends ard_test_base;
       exit0[r] = n_exit[r];
     end
     lp0 = n_lp_ack;
-    wr_reg(A_REF_PD_IDLE, 32'd64);
     wr_reg(A_REF_CTRL, REF_CTRL_BASE | (32'h1 << 20));  // lp_pd_en
+    wr_reg(A_REF_PD_IDLE, 32'd64);
     wait_cycles(3 * refi_cyc);
     for (int r = 0; r < NR; r++) begin
       if (n_pde[r] == pde0[r]) fail($sformatf("rank %0d: no power-down entry when idle", r));
