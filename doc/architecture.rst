@@ -247,8 +247,9 @@ at most 12. Per unit, as built (the AXI port clock at 2 ns makes the crossings f
 ==============================================  ======  ============================================
 step                                            cycles  unit
 ==============================================  ======  ============================================
-AR channel crossing (write pointer register,    3-3.5   ``ard_async_fifo`` in ``ard_port``
-2-flop synchronizer, registered empty flag)
+AR channel crossing (write pointer register,    2-2.5   ``ard_async_fifo`` in ``ard_port``
+2-flop synchronizer; the empty flag is the
+compare of two registers, not a register)
 burst decode, address map, line request         1       ``ard_port_rd`` (registered request)
 register
 grant, idle bypass of the CAM, read-queue       1       ``ard_arb`` (compare stage register)
@@ -258,15 +259,17 @@ DFI command output register                     1       ``ard_dfi_cmd``
 *PHY read latency (not counted)*                --      trddata_en + tphy_rdlat phases
 capture and syndromes                           1       ``ard_rdret`` (capture register)
 reorder-buffer bypass to the R FIFO             1       ``ard_port_rob`` (output register)
-R channel crossing and output                   2.5-3   ``ard_async_fifo`` in ``ard_port``
+R channel crossing and output                   1.5-2   ``ard_async_fifo`` in ``ard_port``
 ==============================================  ======  ============================================
 
 Measured by ``perf_idle_lat`` (server-rdimm, refresh off; the refresh manager is not on main):
-AR handshake to the DFI RD command 7.6 to 8.0 cycles, first read-valid phase to the first R
-beat 4.6 to 5.0 cycles; in total 12.2 to 13.0 cycles beyond the PHY read latency depending on
-the phase of the port clock. The target is missed by a fraction of a cycle to one cycle: each
-crossing costs a registered empty flag beside its synchronizer. A corrected line (one pin fault)
-takes the slow path, which is not yet on main (the line is answered SLVERR after its retries).
+AR handshake to the DFI RD command 6.18 cycles, first read-valid phase to the first R beat 3.62
+cycles; in total 9.80 cycles beyond the PHY read latency (10 rounded up, target 12) at the
+test's port-clock phase (2 ns port clock, 2.5 ns controller clock). Each crossing takes the
+write-pointer register and the two synchronizer stages; the empty flag is the compare of the
+read-pointer register with the synchronizer's last stage, so it adds no cycle. A corrected line
+(one pin fault) takes the slow path, which is not yet on main (the line is answered SLVERR after
+its retries).
 
 Errors and reactions
 ====================

@@ -26,20 +26,21 @@ Synchronizers and crossings
 ``ard_async_fifo``
   Gray-pointer FIFO. Storage is ``DEPTH`` flop entries written in the write domain and read
   through a ``DEPTH``:1 multiplexer in the read domain (no two-clock RAM). The gray pointers
-  cross through two-flop ``ard_sync`` instances. ``o_wready`` (not full) and ``o_rvalid`` (not
-  empty) are registered from the next-state pointers. ``DEPTH`` is a power of two and at least
+  cross through two-flop ``ard_sync`` instances. ``o_wready`` (not full) is registered from the
+  next-state pointers; ``o_rvalid`` (not empty) is the compare of the read-pointer register with
+  the synchronizer's last stage, both registers of the read domain (one pointer width of gates,
+  no register of its own: the synchronizer's first stage never reaches logic). ``DEPTH`` is a power of two and at least
   8 (checked). Both domains are reset together (a reset of one side alone loses the pointer
   relation).
 
-  Latency: a write is seen at ``o_rvalid`` after the write-pointer register (1 write cycle),
-  the synchronizer (2 read cycles) and the empty-flag register (1 read cycle): 3 read cycles
-  plus up to one cycle of phase uncertainty.
+  Latency: a write is seen at ``o_rvalid`` after the write-pointer register (1 write cycle) and
+  the synchronizer (2 read cycles): 2 read cycles after the write-clock edge plus up to one
+  cycle of phase uncertainty.
 
   Depth for full rate. A freed entry is seen by the writer only after a pointer round trip:
   read-pointer register (1 read cycle), synchronizer into the write domain (2 write cycles plus
   up to 1 of sampling), full-flag register (1 write cycle), then the write itself and the
-  write pointer's trip back (1 write cycle, 2 to 3 read cycles, 1 read cycle for the empty
-  flag). The FIFO runs at the rate of the slower side if ``DEPTH`` covers the round trip
+  write pointer's trip back (1 write cycle, 2 to 3 read cycles). The FIFO runs at the rate of the slower side if ``DEPTH`` covers the round trip
   counted in cycles of the slower clock:
 
   * 500 MHz to 400 MHz (port write data into the controller): round trip about

@@ -2,10 +2,12 @@
 // Function: storage in flops written in the write domain and read through a multiplexer in the
 // read domain; gray-coded pointers cross through ard_sync. DEPTH (a power of two, >= 8) must
 // cover the pointer round trip for full rate: see doc/units/common.rst.
-// Latency: a write is visible at o_rvalid 3 read-clock cycles later (write-pointer register,
-// 2-flop synchronizer, registered empty flag). o_rdata is the head entry through the
+// Latency: a write is visible at o_rvalid 2 read-clock cycles after the write-clock edge that
+// registers its pointer (2-flop synchronizer; o_rvalid compares the read pointer register
+// with the synchronizer output, no further register). o_rdata is the head entry through the
 // multiplexer (no output register); it is stable while o_rvalid is high and i_rready is low.
-// Handshakes: valid/ready on both sides; o_wready and o_rvalid are registered.
+// Handshakes: valid/ready on both sides; o_wready is registered, o_rvalid is a compare of two
+// read-domain registers (one pointer width of gates).
 module ard_async_fifo #(
   parameter int unsigned WIDTH = 8,
   parameter int unsigned DEPTH = 8
@@ -48,8 +50,7 @@ module ard_async_fifo #(
   logic [PW-1:0] rptr_gray_r;
   logic [PW-1:0] rptr_gray_nxt;
   logic [PW-1:0] wptr_gray_rsync;  // write pointer seen in the read domain
-  logic          empty_r;
-  logic          empty_nxt;
+  logic          empty;
   logic          pop;
 
   assign push     = i_wvalid && !full_r;
@@ -100,25 +101,27 @@ module ard_async_fifo #(
   // -----------------------------------------------------------------------------------------
   // Read domain: read pointer, empty flag, output multiplexer
   // -----------------------------------------------------------------------------------------
-  assign pop      = i_rready && !empty_r;
-  assign o_rvalid = !empty_r;
+  // Empty when the read pointer has caught up with the synchronized write pointer. Both are
+  // registers of the read domain (the synchronizer's last stage, never its first), so the
+  // compare is ordinary synchronous logic; the write pointer only moves forward, so a
+  // non-empty FIFO stays non-empty until it is read.
+  assign empty    = rptr_gray_r == wptr_gray_rsync;
+  assign pop      = i_rready && !empty;
+  assign o_rvalid = !empty;
   assign o_rdata  = mem_r[rptr_bin_r[AW-1:0]];
 
   always_comb begin
     rptr_bin_nxt  = rptr_bin_r + PW'(pop);
     rptr_gray_nxt = bin2gray(rptr_bin_nxt);
-    empty_nxt     = rptr_gray_nxt == wptr_gray_rsync;
   end
 
   always_ff @(posedge i_rclk) begin
     if (!i_rrst_n) begin
       rptr_bin_r  <= '0;
       rptr_gray_r <= '0;
-      empty_r     <= 1'b1;
     end else begin
       rptr_bin_r  <= rptr_bin_nxt;
       rptr_gray_r <= rptr_gray_nxt;
-      empty_r     <= empty_nxt;
     end
   end
 
