@@ -55,6 +55,7 @@ rtl/sched/ard_sched_bsum.sv
 rtl/sched/ard_sched_elig.sv
 rtl/sched/ard_sched_pick.sv
 rtl/sched/ard_sched_mnt.sv
+rtl/sched/ard_sched_adm.sv
 rtl/sched/ard_sched.sv
 rtl/sched/ard_dfi_cmd_win.sv
 rtl/sched/ard_dfi_cmd_dly.sv

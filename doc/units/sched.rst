@@ -25,6 +25,8 @@ module                function
 ``ard_sched_prio``    priority picker: the request vector narrowed to the highest class present
                       (starved, urgent, any), then one ``ard_age_pick``
 ``ard_sched_mnt``     maintenance selection, drain (PREA), blocks, row-slot candidate
+``ard_sched_adm``     admission throttle: pending counts of both queues against a limit derived
+                      from ``starve_cap``
 ====================  ==========================================================================
 
 Pipeline and timing contract
@@ -121,11 +123,27 @@ Read/write batching
 ===================
 
 Read mode switches to write mode when writes wait and no read waits, or after ``rd_min_batch``
-column commands when the write-queue level reaches ``wr_hi_wm`` or a write is starved. Write mode
+column commands when the write-queue level reaches ``wr_hi_wm`` (or, while the admission
+throttle holds, when writes are at least half of the waiting entries: the throttle keeps the
+write queue below ``wr_hi_wm``) or a write is starved. Write mode
 switches back when reads wait and no write waits, or after ``wr_min_batch`` when the level is at
 ``wr_lo_wm`` or below or a read is starved. Turnarounds come from the timing answers.
 
-Maintenance
+Admission throttle
+==================
+
+The starvation cap orders the service of entries that have waited long, but it cannot shorten
+the wait of an entry that has many entries ahead of it: under full random load the queues fill
+to their 128 entries, served at about 0.35 column commands per cycle, so an entry waits about
+365 cycles whatever the order. ``ard_sched_adm`` bounds the entries ahead: it counts the pending
+(not yet issued) entries of both queues and holds the admission of new line requests (the
+queues' allocate-ok towards ``ard_arb``, gated in ``ard_ddrc``) while the sum has reached a
+quarter of ``starve_cap`` (clamped to 8 .. both depths; 32 at the reset value of 128). The hold
+is registered from registered counts (two cycles behind the pending vectors), so the arbiter's
+pipeline may insert a few entries past the limit. Maintenance reads (RMW, scrub) enter the read
+queue by their own reservations and are not held. A held request waits in the arbiter and the
+port (its AXI wait grows, its queue wait does not); an idle controller never holds.
+
 ===========
 
 ``ard_sched_mnt`` selects one request (urgent first, then the lowest index). A command that needs

@@ -68,6 +68,8 @@ class ard_perf_mon extends ard_axi_listener;
   longint       n_line_wait;
   line_req_t    queue_reqs[$];       // queue inserts not yet served
   longint       max_queue_wait;      // from the queue insertion
+  longint       max_queue_wait_rd;   // the same, reads only
+  longint       max_queue_wait_wr;   // the same, writes only
   longint       n_queue_wait;
   bit           track_lines;
   // Idle latency of the last read (controller cycles).
@@ -99,6 +101,8 @@ class ard_perf_mon extends ard_axi_listener;
     max_line_wait = 0;
     n_line_wait = 0;
     max_queue_wait = 0;
+    max_queue_wait_rd = 0;
+    max_queue_wait_wr = 0;
     n_queue_wait = 0;
     ctrl = null;
     track_lines = 1'b0;
@@ -309,6 +313,8 @@ class ard_perf_mon extends ard_axi_listener;
       if (queue_reqs[k].line != c.line || queue_reqs[k].is_wr != c.is_wr()) continue;
       w = c.cycle - queue_reqs[k].cycle - refresh_cycles(c.rank, queue_reqs[k].cycle, c.cycle);
       if (w > max_queue_wait) max_queue_wait = w;
+      if (c.is_wr() && (w > max_queue_wait_wr)) max_queue_wait_wr = w;
+      if (!c.is_wr() && (w > max_queue_wait_rd)) max_queue_wait_rd = w;
       n_queue_wait++;
       queue_reqs.delete(k);
       return;

@@ -50,6 +50,8 @@ class ard_test_perf_starve extends ard_test_perf_base;
              env.perf.n_queue_wait, env.perf.n_line_wait);
     $display("PERF-INFO largest line wait from the AXI handshake: %0d cycles",
              env.perf.max_line_wait);
+    $display("PERF-INFO largest queue wait of a read %0d, of a write %0d cycles",
+             env.perf.max_queue_wait_rd, env.perf.max_queue_wait_wr);
     if (env.perf.n_queue_wait == 0) fail("no queue wait was measured");
     check_perf("max_queue_wait", real'(env.perf.max_queue_wait), "cycles", "<=", 160.0);
   endtask

@@ -82,8 +82,10 @@ module ard_sched
   output logic                                                o_row_close_all_valid,
   output logic [MAX_RANKS-1:0]                                o_row_close_all_rank,
   // Events
-  output logic                                                o_row_hit_event // column command
+  output logic                                                o_row_hit_event,// column command
                                                                               // without own ACT
+  // Admission throttle (registered): the queues take no new line request
+  output logic                                                o_admit_hold
 );
 
   import ard_sched_pkg::*;
@@ -98,6 +100,7 @@ module ard_sched
   localparam int unsigned CRD_W = $clog2(RD_RET_CREDITS + 1);
   localparam int unsigned BCNT_W = 7;  // batch counter, as wide as the minimum batch sizes
   localparam logic [BCNT_W-1:0] STARVE_BATCH = 7'd8;  // batch before a switch for a starved entry
+  localparam int unsigned ADM_CNT_W = $clog2(RD + WD + 1);
   localparam logic MODE_RD = 1'b0;
   localparam logic MODE_WR = 1'b1;
 
@@ -231,6 +234,10 @@ module ard_sched
   logic                        wr_waiting;
   logic                        rd_starving;
   logic                        wr_starving;
+  logic                        wr_batch_full;
+  // Admission throttle
+  logic [ADM_CNT_W-1:0]        rq_pend_cnt;
+  logic [ADM_CNT_W-1:0]        wq_pend_cnt;
 
   // verilator lint_off UNUSEDSIGNAL
   // (rank bits above NUM_RANKS are zero and not decoded)
@@ -741,8 +748,31 @@ module ard_sched
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Admission throttle: bounds the entries that wait in the queues (see ard_sched_adm)
+  // ---------------------------------------------------------------------------------------------
+  ard_sched_adm #(
+    .RD   (RD),
+    .WD   (WD),
+    .CNT_W(ADM_CNT_W)
+  ) u_adm (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_starve_cap (i_sched.starve_cap),
+    .i_rq_pending (i_rq_pending),
+    .i_wq_pending (i_wq_pending),
+    .o_rq_pend_cnt(rq_pend_cnt),
+    .o_wq_pend_cnt(wq_pend_cnt),
+    .o_hold       (o_admit_hold)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Read/write batching and read credits
   // ---------------------------------------------------------------------------------------------
+  // While the admission throttle holds, the write queue cannot fill to its high watermark: it
+  // then counts as full when writes are at least half of the waiting entries.
+  assign wr_batch_full = (7'(i_wq_count) >= i_sched.wr_hi_wm) ||
+                         (o_admit_hold && (wq_pend_cnt >= rq_pend_cnt));
+
   always_comb begin
     rd_waiting  = i_rq_pending != '0;
     wr_waiting  = i_wq_pending != '0;
@@ -754,7 +784,7 @@ module ard_sched
     // minimum batch cannot hold a starved entry past the starvation cap for long.
     if (mode_r == MODE_RD) begin
       if (wr_waiting && (!rd_waiting ||
-          ((batch_cnt_r >= i_sched.rd_min_batch) && (7'(i_wq_count) >= i_sched.wr_hi_wm)) ||
+          ((batch_cnt_r >= i_sched.rd_min_batch) && wr_batch_full) ||
           (wr_starving && (batch_cnt_r >= (rd_starving ? i_sched.rd_min_batch :
                                             STARVE_BATCH))))) begin
         mode_nxt = MODE_WR;

@@ -390,6 +390,7 @@ module ard_ddrc
   logic [CFG.SLOT_W-1:0]         fwd_slot;
   logic                          fwd_done;
   logic                          fwd_event;
+  logic                          admit_hold;  // scheduler's admission throttle
 
   ard_arb #(
     .CFG(CFG)
@@ -414,7 +415,7 @@ module ard_ddrc
     .i_wr_poison              (wr_req_poison),
     .i_rq_valid               (rq_valid),
     .i_rq_addr                (rq_addr),
-    .i_rq_alloc_ok            (rq_alloc_ok),
+    .i_rq_alloc_ok            (rq_alloc_ok && !admit_hold),
     .i_rq_alloc_idx           (rq_alloc_idx),
     .o_rq_ins_valid           (rq_ins_valid),
     .o_rq_ins_addr            (rq_ins_addr),
@@ -429,7 +430,7 @@ module ard_ddrc
     .i_wq_issued              (wq_issued),
     .i_wq_youngest            (wq_youngest),
     .i_wq_whole               (wq_whole),
-    .i_wq_alloc_ok            (wq_alloc_ok),
+    .i_wq_alloc_ok            (wq_alloc_ok && !admit_hold),
     .i_wq_alloc_idx           (wq_alloc_idx),
     .o_wq_ins_valid           (wq_ins_valid),
     .o_wq_ins_addr            (wq_ins_addr),
@@ -657,7 +658,8 @@ module ard_ddrc
     .o_row_close_bank      (row_close_bank),
     .o_row_close_all_valid (row_close_all_valid),
     .o_row_close_all_rank  (row_close_all_rank),
-    .o_row_hit_event       (row_hit_event)
+    .o_row_hit_event       (row_hit_event),
+    .o_admit_hold          (admit_hold)
   );
 
   ard_timing #(
