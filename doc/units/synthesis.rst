@@ -247,11 +247,20 @@ Not yet done
   scheduler below.
 * ard_sched at server-rdimm, restructured (per-bank stage 1, one bank lookup per entry in stage
   2, one age picker per pick): Yosys' generic cell count before mapping fell from 411,068 to
-  211,066 (``synth -run begin:fine; techmap; stat`` on the unit, a scratch script). The flow's
-  synthesis of the restructured unit (snapshot of the working tree, flat) was stopped by its
-  50-minute time limit in ABC on a machine with a load of about 20 on 8 cores (the process got
-  about 15 % of a core); a run with ``SYNTH_HIERARCHICAL=1`` was started after it. Neither has a
-  timing figure yet.
+  211,066 (``synth -run begin:fine; techmap; stat`` on the unit, a scratch script). Flat, the
+  flow's ABC pass maps all of it at once and did not finish within 50 minutes on a machine with
+  a load of about 20 on 8 cores. Hierarchical
+  (``ARD_MAKE_ARGS=SYNTH_HIERARCHICAL=1 ARD_TIMEOUT=3900 syn/run_unit.sh ard_sched
+  server_rdimm fad7f20``) the flow keeps the four age pickers, the bank state, the two per-bank
+  summaries, the two stage-1 and the two stage-2 modules and the maintenance selection as
+  separate ABC runs: the age pickers, the remaining top and the smaller modules mapped within
+  minutes; each stage-2 module (``ard_sched_pick``, 34,843 gates into ABC: 64 entries each
+  reading its bank's eligibility through a 64:1 multiplexer, the winner address AND-OR
+  multiplexers, per-bank floors of the previous command) took about 30 minutes at a quarter of
+  a core. The run had no timing figure when this page was written: see the unit's
+  ``build/synth/fad7f20/server_rdimm/ard_sched/`` products of that command. The admission
+  throttle (``ard_sched_adm``, two 64-bit population counts) was added after that commit and
+  is not in the run.
 * Nothing was placed or routed: the figures above have no wire delay and ideal clocks. The
   automotive-x8 top level is past 40,000 cells, so ``make pnr`` goes unit by unit
   (``ARD_UNIT``, one configuration and one SDC for all).
