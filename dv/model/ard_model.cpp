@@ -209,9 +209,12 @@ bool RsCodec::solve(const std::vector<uint8_t>& syn, const std::vector<int>& era
     }
     lam = t;
   }
-  const int e = len - f;
+  // The policy's checks use the degree of the errata locator (its highest nonzero coefficient),
+  // which can be below the register length len; every locator is a multiple of Gamma, so the
+  // degree is at least f.
+  const int deg = poly_degree(lam);
+  const int e = deg - f;
   if (e < 0 || 2 * e + f > two_t) return false;  // locator degree beyond the capacity
-  if (poly_degree(lam) != len) return false;
   // Chien search over the positions of the shortened code: Psi(alpha^-pos) = 0.
   std::vector<int> roots;
   for (int pos = 0; pos < n; ++pos) {
@@ -224,7 +227,7 @@ bool RsCodec::solve(const std::vector<uint8_t>& syn, const std::vector<int>& era
     }
     if (v == 0) roots.push_back(pos);
   }
-  if (static_cast<int>(roots.size()) != len) return false;
+  if (static_cast<int>(roots.size()) != deg) return false;
   // Omega(x) = S(x) Psi(x) mod x^8, S(x) = S_1 + S_2 x + ... ; Forney with first root alpha^1:
   // value at X = alpha^pos is Omega(X^-1) / Psi'(X^-1).
   std::vector<uint8_t> omega(two_t, 0);
@@ -320,10 +323,26 @@ DecResult RsCodec::decode_syndromes(const std::vector<uint8_t>& s, uint32_t addr
     }
     dev = d;
   }
+  // An erasure-only correction names the first marked device whose symbols changed.
+  for (size_t k = 0; dev < 0 && k < marks.size(); ++k) {
+    for (int p : device_positions(marks[k])) {
+      if (vals.count(p) != 0) dev = marks[k];
+    }
+  }
   res.cls = ERR_CE;
   res.corr = vals;
   res.err_dev = dev;
   return res;
+}
+
+std::vector<int> RsCodec::applied_marks(int valid, int dev0, int dev1) const {
+  std::vector<int> m;
+  bool use0 = (valid & 1) && dev0 >= 0 && dev0 < num_dev();
+  bool use1 = (valid & 2) && dev_w_ == 4 && dev1 >= 0 && dev1 < num_dev() &&
+              !(use0 && dev1 == dev0);
+  if (use0) m.push_back(dev0);
+  if (use1) m.push_back(dev1);
+  return m;
 }
 
 int RsCodec::classify(const std::vector<uint8_t>& burst_bits, uint32_t addr, bool fold_en,
@@ -629,12 +648,10 @@ int ard_model_classify(const svBitVecVal* burst, int line_addr) {
                                 g_model.marks);
 }
 
-// Marked devices the model's decoder applies (mark k valid when bit k of valid is set; at x8
-// only mark 0 is used).
+// Marked devices the model's decoder applies, from the decoder's mark input (mark k valid when
+// bit k of valid is set): RsCodec::applied_marks.
 void ard_model_set_marks(int valid, int dev0, int dev1) {
-  g_model.marks.clear();
-  if (valid & 1) g_model.marks.push_back(dev0);
-  if ((valid & 2) && g_model.codec.dev_w() == 4 && dev1 != dev0) g_model.marks.push_back(dev1);
+  g_model.marks = g_model.codec.applied_marks(valid, dev0, dev1);
 }
 
 // Decodes a received burst read at line_addr with the model's marks: returns the class, the
@@ -823,9 +840,7 @@ int ard_model_dec_selfcheck(const char* path, int num_dq, int dev_w) {
       std::vector<uint8_t> syn_exp = hex_bytes_msb_first(syn_s);  // [0] = S_1
       std::vector<uint8_t> corr_v = hex_bytes_msb_first(corr_s);  // [k] = k-th correction
       std::vector<uint8_t> pos_b = hex_bytes_msb_first("0" + pos_s);
-      std::vector<int> marks;
-      if (mvalid & 1) marks.push_back(mdev0);
-      if ((mvalid & 2) && dev_w == 4) marks.push_back(mdev1);
+      std::vector<int> marks = codec.applied_marks(mvalid, mdev0, mdev1);
       std::vector<uint8_t> sym = codec.encode_symbols(data, addr);
       for (int k = 0; k < 8; ++k) sym[k] = check[k];
       std::vector<uint8_t> syn = codec.syndromes(sym);

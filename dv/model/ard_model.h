@@ -40,7 +40,8 @@ enum ErrClass { ERR_NONE = 0, ERR_CE = 1, ERR_ADDR = 2, ERR_POISON = 3, ERR_UE =
 struct DecResult {
   int cls = ERR_NONE;
   std::map<int, uint8_t> corr;   // position -> nonzero correction value (empty for UE)
-  int err_dev = -1;              // device of the located errors (CE with located errors)
+  int err_dev = -1;              // CE: device of the located errors; with none located, the
+                                 // first marked device whose symbols changed
   uint32_t addr_rx = 0;          // reconstructed received address (ADDR, POISON), else expected
   int num_located = 0;           // located errors outside the erasures
 };
@@ -68,6 +69,9 @@ class RsCodec {
   std::vector<uint8_t> burst_to_symbols(const std::vector<uint8_t>& burst_bits,
                                         uint32_t fold) const;
   std::vector<uint8_t> symbols_to_burst(const std::vector<uint8_t>& sym) const;
+  // The marks the decoder applies from a dev_mark_t value: mark k when valid and naming a
+  // device of the channel; at x8 only mark 0; mark 1 not when it names mark 0's device.
+  std::vector<int> applied_marks(int valid, int dev0, int dev1) const;
   // Class of a received burst read at line address addr with the marked devices `marks`.
   int classify(const std::vector<uint8_t>& burst_bits, uint32_t addr, bool fold_en,
                const std::vector<int>& marks = std::vector<int>()) const;
@@ -83,7 +87,8 @@ class RsCodec {
  private:
   // Errata values by position of a word with syndromes syn (S_1..S_8) and the erasure
   // positions; false on a decoder failure (locator degree beyond 8 - f over 2, roots in the
-  // shortened code fewer than its degree, a zero value at a located position).
+  // shortened code other than its degree (the degree of the polynomial, highest nonzero
+  // coefficient), a zero value at a located position).
   bool solve(const std::vector<uint8_t>& syn, const std::vector<int>& erasures,
              std::map<int, uint8_t>* values) const;
   Gf256 gf_;

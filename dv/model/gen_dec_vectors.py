@@ -17,6 +17,10 @@ the decoder policy of the block specification classifies it:
   - E = located positions outside the erasures (nonzero values); POISON when E is exactly the
     four address positions, each value 0xFF, and no erasure correction is nonzero; ADDR when E
     holds an address position; CE when E lies in one device (or is empty); UE otherwise.
+Marks the decoder applies (the block's documented decision where the specification is
+silent): mark k when valid and naming a device of the channel; at x8 only mark 0; mark 1 not
+when it names mark 0's device. A clean line reports no mark used; an erasure-only CE names the
+first applied marked device whose symbols changed.
 Inside the policy (2e + f <= 8 for the injected pattern) the generator asserts that galois
 returns exactly the injected pattern; beyond it the vector is marked, and the decoder's
 miscorrections (a correction other than the injected pattern) are counted by the testbench.
@@ -66,8 +70,10 @@ HEADER = """\
 #             p = position p (19 hex); zero for CLEAN and UE
 #   corr      correction values (16 hex), value k at bits 8k+7..8k for the k-th set bit of
 #             err_pos counted from position 0
-#   err_dev   device of the located errors for CE with located errors, else {nodev} (decimal)
-#   mark_used marks applied as erasures (hex)   inj_pos positions of the injected errors (19 hex)
+#   err_dev   CE: device of the located errors, or with none located the first marked device
+#             whose symbols changed; else {nodev} (decimal)
+#   mark_used marks applied as erasures, zero for CLEAN (hex)
+#   inj_pos   positions of the injected errors (19 hex)
 """
 
 
@@ -123,7 +129,7 @@ def encode(data_syms, fold_addr):
     return [int(x) for x in reversed(cw)]  # by position
 
 
-def decode(word, erasures, num_dq, w, addr):
+def decode(word, erasures, num_dq, w, addr, marks=()):
     """Expected result of a received word (by position) with erasure positions, per the policy.
     Returns (cls, corrections {pos: value} (empty for UE), err_dev, addr_rx, raw), raw being
     the decoder's corrections before classification (None on a decoder failure)."""
@@ -157,7 +163,11 @@ def decode(word, erasures, num_dq, w, addr):
         return ERR_ADDR, corr, NO_DEV, addr_rx, corr
     devs = {device_of_position(p, num_dq, w) for p in located}
     if len(devs) <= 1:
-        return ERR_CE, corr, (devs.pop() if devs else NO_DEV), addr, corr
+        dev = devs.pop() if devs else NO_DEV
+        for d in marks:
+            if dev == NO_DEV and any(p in corr for p in positions_of_device(d, num_dq, w)):
+                dev = d
+        return ERR_CE, corr, dev, addr, corr
     return ERR_UE, {}, NO_DEV, addr, corr
 
 
@@ -184,9 +194,11 @@ class Gen:
         return list(range(NUM_CHECK + self.num_dq, self.n))
 
     def record(self, kind, errs, marks, wr_addr=None, poison=False, inpol=True, addr=None,
-               ignored_mark=None):
+               ignored_mark=None, slots=None):
         """errs: {position: value} injected (data, check and address positions); address
-        errors are applied as a different written address. marks: marked devices."""
+        errors are applied as a different written address. marks: marked devices, applied as
+        marks 0, 1. ignored_mark: a device on mark 1 that the decoder does not apply. slots:
+        instead of marks, the decoder's mark inputs [(valid, device, applied)] by mark index."""
         rng = self.rng
         addr = self.rand_addr() if addr is None else addr
         wr = addr if wr_addr is None else wr_addr
@@ -206,21 +218,28 @@ class Gen:
         for p in self.addr_positions():
             if written[p] != word[p]:
                 inj[p] = written[p] ^ word[p]
+        if slots is None:
+            slots = [(True, d, True) for d in marks]
+            if ignored_mark is not None:
+                slots.append((True, ignored_mark, False))
+        applied = [d for (_, d, use) in slots if use]
         erasures = []
-        for d in marks:
+        for d in applied:
             erasures += positions_of_device(d, self.num_dq, self.w)
-        cls, corr, err_dev, addr_rx, raw = decode(word, erasures, self.num_dq, self.w, addr)
+        cls, corr, err_dev, addr_rx, raw = decode(word, erasures, self.num_dq, self.w, addr,
+                                                  applied)
         if inpol:
             # Inside the policy the unique decoding is the injected pattern.
             assert raw == inj, (self.name, kind, raw, inj)
         mvalid = 0
         mdev = [0, 0]
-        for k, d in enumerate(marks):
-            mvalid |= 1 << k
+        mark_used = 0
+        for k, (valid, d, use) in enumerate(slots):
+            mvalid |= int(valid) << k
             mdev[k] = d
-        if ignored_mark is not None:
-            mvalid |= 2
-            mdev[1] = ignored_mark
+            mark_used |= int(use) << k
+        if cls == ERR_NONE:
+            mark_used = 0  # no decode: no mark applied
         err_pos = 0
         corr_v = 0
         for k, p in enumerate(sorted(corr)):
@@ -230,7 +249,6 @@ class Gen:
         for p in inj:
             inj_pos |= 1 << p
         syn = syndromes(word)
-        mark_used = (1 << len(marks)) - 1
         rx_line = symbols_to_line(word[NUM_CHECK:NUM_CHECK + self.num_dq], self.num_dq)
         check = word[0:NUM_CHECK]
         idx = len(self.out)
@@ -371,6 +389,34 @@ class Gen:
             m = self.marks_of(1)
             self.record("beyond_poison_mark", self.mark_values(m[0]), m, poison=True, inpol=False)
 
+    def generate_mark_inputs(self, per_kind):
+        """Mark inputs the decoder ignores: a device index beyond the channel, and (x4) mark 1
+        naming mark 0's device. Drawn after every other kind, so the earlier records stay."""
+        rng = self.rng
+        x4 = self.w == 4
+        for i in range(per_kind // 4):                  # mark 0 beyond the channel: no mark
+            d = rng.randrange(self.ndev)
+            oor = rng.randrange(self.ndev, 32)
+            slots = [(True, oor, False)]
+            if x4 and i % 2:
+                m1 = self.other_dev(d)                  # with mark 1 applied alone
+                slots.append((True, m1, True))
+                errs = self.mark_values(m1)
+                if not errs:
+                    errs = self.dev_errors(m1, 1)
+                errs.update(self.dev_errors(d, 1))
+            else:
+                errs = self.dev_errors(d, 1 + i % min(4, self.w))
+            assert self.record("mark_oor", errs, [], slots=slots) == ERR_CE
+        if x4:
+            for i in range(per_kind // 4):              # mark 1 on mark 0's device: one mark
+                m = self.marks_of(1)
+                d = self.other_dev(m[0])
+                errs = self.mark_values(m[0])
+                errs.update(self.dev_errors(d, 1 + i % 2))
+                slots = [(True, m[0], True), (True, m[0], False)]
+                assert self.record("mark_dup", errs, [], slots=slots) == ERR_CE
+
     def text(self):
         hdr = HEADER.rstrip("\n").format(ver=galois.__version__, seed=SEED, n=self.n,
                                          k=self.n - NUM_CHECK, dq=self.num_dq, w=self.w,
@@ -394,6 +440,7 @@ def main():
     for name, (num_dq, w, nmarks) in CONFIGS.items():
         g = Gen(name, num_dq, w, nmarks)
         g.generate(PER_KIND[name])
+        g.generate_mark_inputs(PER_KIND[name])
         (out / f"dec_{name}.txt").write_text(g.text())
 
 

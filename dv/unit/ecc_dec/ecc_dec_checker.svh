@@ -1,12 +1,14 @@
 // ecc_dec_checker: checks the output side of ard_ecc_dec. Accepted lines are queued with their
 // tag and acceptance cycle (expect()); every output transfer (o_valid and i_ready) must be the
 // oldest one (in-order delivery, tag) with the vector's class, delivered data, reconstructed
-// address, corrected positions and their count, device (CE with located errors), marks used
-// (every class but CLEAN) and syndromes. While o_valid is high and i_ready low the outputs must
+// address, corrected positions and their count, device (every CE: the device of the located
+// errors, or for an erasure-only correction the first marked device whose symbols changed),
+// marks used (zero for CLEAN) and syndromes. While o_valid is high and i_ready low the outputs must
 // hold. With `measure` set, the added latency (output transfer cycle - acceptance cycle, with
 // i_ready high) is recorded per path: clean, erasure only, slow path corrected (CE, ADDR,
 // POISON) and UE. Beyond the policy a decoded class with positions other than the injected ones
-// is a miscorrection (counted). i_ready is random with ready_pct percent high.
+// is a miscorrection (counted, and separately with 8 erasures, where any pattern is solved into
+// the marked devices). i_ready is random with ready_pct percent high.
 class ecc_dec_checker #(
   int unsigned NUM_DQ = 64,
   int unsigned DEV_W  = 4
@@ -39,6 +41,8 @@ class ecc_dec_checker #(
   int unsigned n_by_class[8];
   int unsigned n_miscorrect;       // beyond the policy
   int unsigned n_beyond;
+  int unsigned n_miscorrect_f8;    // beyond the policy with 8 erasures (f = 8)
+  int unsigned n_beyond_f8;
   int          lat_max[4];
   int          lat_min[4];
   int unsigned lat_n[4];
@@ -60,6 +64,8 @@ class ecc_dec_checker #(
     n_checked = 0;
     n_miscorrect = 0;
     n_beyond = 0;
+    n_miscorrect_f8 = 0;
+    n_beyond_f8 = 0;
     hold = 1'b0;
     foreach (n_by_class[i]) n_by_class[i] = 0;
     for (int p = 0; p < 4; p++) begin
@@ -124,11 +130,11 @@ class ecc_dec_checker #(
     if (vif.o_err_num !== 4'($countones(v.err_pos))) begin
       what = {what, $sformatf(" err_num %0d (expected %0d)", vif.o_err_num, $countones(v.err_pos))};
     end
-    if (v.cls == ard_pkg::ERR_CE && v.err_dev != vec_t::NO_DEV && vif.o_err_dev !== 5'(v.err_dev))
+    if (v.cls == ard_pkg::ERR_CE && (v.err_dev == vec_t::NO_DEV || vif.o_err_dev !== 5'(v.err_dev)))
     begin
       what = {what, $sformatf(" err_dev %0d (expected %0d)", vif.o_err_dev, v.err_dev)};
     end
-    if (v.cls != ard_pkg::ERR_NONE && vif.o_mark_used !== v.mark_used) begin
+    if (vif.o_mark_used !== v.mark_used) begin
       what = {what, $sformatf(" mark_used %b (expected %b)", vif.o_mark_used, v.mark_used)};
     end
     if (vif.o_syndrome !== v.syn) what = {what, " syndrome"};
@@ -137,11 +143,15 @@ class ecc_dec_checker #(
     n_checked++;
     if (vif.o_class <= ard_pkg::ERR_UE) n_by_class[vif.o_class]++;
     if (!v.inpol) begin
+      bit mis;
+      bit f8;
+      mis = (vif.o_class == ard_pkg::ERR_CE || vif.o_class == ard_pkg::ERR_ADDR ||
+             vif.o_class == ard_pkg::ERR_POISON) && vif.o_err_pos !== v.inj_pos;
+      f8 = ($countones(v.mark_used) * DEV_W) == 8;
       n_beyond++;
-      if ((vif.o_class == ard_pkg::ERR_CE || vif.o_class == ard_pkg::ERR_ADDR ||
-           vif.o_class == ard_pkg::ERR_POISON) && vif.o_err_pos !== v.inj_pos) begin
-        n_miscorrect++;
-      end
+      n_miscorrect += mis;
+      n_beyond_f8 += f8;
+      n_miscorrect_f8 += (mis && f8);
     end
   endfunction
 

@@ -280,7 +280,9 @@ class ecc_dec_env #(
     $display("%s: THROUGHPUT slow path: largest acceptance gap %0d cycles, mean %0.2f", name,
              slow_gap_max, slow_gap_avg);
     $display("%s: lines in flight at most %0d", name, max_in_flight);
-    $display("%s: MISCORRECTIONS beyond the policy: %0d of %0d beyond-capacity lines", name,
+    $display("%s: MISCORRECTIONS beyond the policy: %0d of %0d beyond-capacity line checks", name,
              chk.n_miscorrect, chk.n_beyond);
+    $display({"%s: MISCORRECTIONS with 8 erasures (silent wrong data, a limitation of the ",
+              "code): %0d of %0d line checks"}, name, chk.n_miscorrect_f8, chk.n_beyond_f8);
   endfunction
 endclass

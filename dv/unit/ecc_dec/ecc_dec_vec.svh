@@ -24,7 +24,7 @@ class ecc_dec_vec #(
   bit [31:0]                    addr_rx;
   bit [ard_pkg::MAX_CODE_LEN-1:0] err_pos;
   bit [63:0]                    corr;
-  int unsigned                  err_dev;
+  int unsigned                  err_dev;    // CE: located device, or first changed marked one
   bit [1:0]                     mark_used;
   bit [ard_pkg::MAX_CODE_LEN-1:0] inj_pos;
 
