@@ -2,7 +2,12 @@
 // model against the galois decoder vectors, scoreboard wiring for class prediction and ECC
 // coverage, line-address helpers, single-line reads in an idle controller with the number of
 // DFI read commands they took (1 + retries), and device marks through the DEV_MARK register
-// (offset 0x8A0, [17:0] one bit per device, doc/registers.rst).
+// (offset 0x8A0, [17:0] one bit per device, doc/registers.rst). The error log's threshold
+// marking (ECC_CTRL.ce_threshold) is switched off, so that the marks the decoder applies are
+// exactly the ones the test writes and gives the model: with it on, the CE lines of a test mark
+// a device after 16 CEs, and a later fault in another device then decodes differently (at x8,
+// with the one x8 mark, it is solved into the marked device: a silent miscorrection, the code's
+// limitation with 8 erasures).
 class ard_test_ecc_base extends ard_test_base;
 
   localparam bit [11:0] REG_DEV_MARK = 12'h8A0;
@@ -11,6 +16,8 @@ class ard_test_ecc_base extends ard_test_base;
   localparam int unsigned DEV_W = ard_tb_cfg_pkg::TB_DEV_W;
   localparam int unsigned NUM_DEV = NUM_PINS / DEV_W;
   localparam int unsigned RETRY_MAX = 2;  // ECC_CTRL[7:4] reset value
+  // ECC_CTRL: ecc_en, addr_fold_en, retry_max = RETRY_MAX, ce_threshold = 0 (no marking)
+  localparam bit [31:0] ECC_CTRL_NO_MARKING = 32'h0000_0003 | (32'(RETRY_MAX) << 4);
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
     super.new(env_h, test_name, test_seed);
@@ -25,12 +32,15 @@ class ard_test_ecc_base extends ard_test_base;
     if (r != 0) fail($sformatf("decoder self-check automotive_x8: %0d (-1: no vectors)", r));
   endfunction
 
-  function void ecc_setup();
+  task ecc_setup();
+    bit e;
     dec_selfcheck();
+    env.apb.write(REG_ECC_CTRL, ECC_CTRL_NO_MARKING, e);
+    if (e) fail("PSLVERR writing ECC_CTRL");
     env.sb.ddr = env.ddr;
     env.sb.cov = env.cov;
     env.sb.set_marks(2'b00, 0, 0);
-  endfunction
+  endtask
 
   function int line_of(bit [39:0] axi_addr);
     int la;

@@ -38,6 +38,9 @@ class ard_test_ecc_poison extends ard_test_ecc_base;
       if (n_rd != 1)
         fail($sformatf("poisoned line %08h: %0d DFI reads (POISON is not retried)", la, n_rd));
       single_write(a);
+      // The scoreboard predicts the class from the DRAM contents at the AR: the full write must
+      // be in DRAM first (a read behind a queued write is served from the write buffer).
+      env.wait_dram_idle(500);
       okay0 = okay_of(la);
       single_read(a, n_rd);
       if (okay_of(la) - okay0 != LINE_BYTES / STRB_W) begin

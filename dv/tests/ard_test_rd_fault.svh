@@ -1,10 +1,11 @@
 // ard_test_rd_fault: data faults injected by the device model on returned read data, each
-// persistent for a stretch of random reads of every port: one pin, two pins of one device and
-// a whole device (at automotive-x8, where a whole unmarked device is beyond the code's
-// capacity, four pins of one device). The C++ model predicts each line's class from the burst
-// the device returns: these are correctable (CE) and must be answered OKAY with corrected data
-// (scoreboard); every other read must return correct data or an error response, never OKAY
-// with wrong data. A single-shot pin fault follows, then clean traffic.
+// persistent for a stretch of random reads of every port, no device marked (threshold marking
+// off): one pin, two pins of one device and a whole x4 device (at automotive-x8, where a whole
+// unmarked device, 8 symbols, is beyond the code's capacity: four pins of one device). The C++
+// model predicts each line's class from the burst the device returns; all of these are CE and
+// the scoreboard requires OKAY with the corrected (original) data on every beat of every such
+// line, and at least one CE line. A single-shot pin fault follows: the one read that meets it
+// must be corrected too (no error response is accepted), then clean traffic.
 class ard_test_rd_fault extends ard_test_ecc_base;
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
@@ -44,13 +45,12 @@ class ard_test_rd_fault extends ard_test_ecc_base;
       faulted_traffic(30, ard_cov::ES_RD_DATA, ard_cov::SH_DEV);
     end
     require_pred(ard_model_pkg::MODEL_ERR_CE, "correctable faults");
-    // A single-shot pin fault: the first read that meets it is corrected (or retried).
-    env.sb.fault_window++;
+    // A single-shot pin fault: the first read that meets it is corrected (one symbol: CE), so
+    // every read is answered OKAY with correct data.
     env.ddr.inject_data_fault(1'b0, $urandom_range(NUM_PINS - 1), 8'h5a, 1'b1, 1'b0);
     random_traffic(10, 1'b1, 0, 3);
     env.drain(drain_cycles);
     env.ddr.clear_faults();
-    env.sb.fault_window--;
     // After the faults are cleared every read is clean again.
     random_traffic(30, 1'b1, 30, 3);
   endtask
