@@ -663,6 +663,32 @@ int ard_model_decode(const svBitVecVal* burst, int line_addr, svBitVecVal* line,
   return r.cls;
 }
 
+// Prediction of the decoder fields of one error-log record for a received burst read at
+// line_addr with the model's marks (doc/registers.rst, "Error log"): returns the class;
+// addr_rx gets the reconstructed received address (ADDR, POISON; else line_addr), err_dev the
+// device of the located errors (CE with located errors; else -1), pos the code positions with
+// a nonzero correction (bit p: position p; empty for UE and CLEAN), syn the syndromes S_1..S_8
+// with the expected address folded ([7:0] S_1), num_located the errors outside the erasures.
+int ard_model_decode_rec(const svBitVecVal* burst, int line_addr, int* addr_rx, int* err_dev,
+                         svBitVecVal* pos, svBitVecVal* syn, int* num_located) {
+  std::vector<uint8_t> bits = vec_to_bytes(burst, g_model.codec.num_pins());
+  uint32_t fold = g_model.fold_en ? static_cast<uint32_t>(line_addr) : 0;
+  std::vector<uint8_t> sym = g_model.codec.burst_to_symbols(bits, fold);
+  std::vector<uint8_t> s = g_model.codec.syndromes(sym);
+  ard::DecResult r = g_model.codec.decode_syndromes(s, fold, g_model.marks);
+  bytes_to_vec(s, syn, 2);
+  for (int w = 0; w < 3; ++w) pos[w] = 0;
+  if (r.cls != ard::ERR_UE) {
+    for (const auto& kv : r.corr) {
+      if (kv.second != 0 && kv.first < 96) pos[kv.first / 32] |= 1u << (kv.first % 32);
+    }
+  }
+  *addr_rx = g_model.fold_en ? static_cast<int>(r.addr_rx) : line_addr;
+  *err_dev = (r.cls == ard::ERR_CE) ? r.err_dev : -1;
+  *num_located = r.num_located;
+  return r.cls;
+}
+
 // Data-pin bits of a burst as a line (line bit = beat * NUM_DQ + dq).
 void ard_model_extract(const svBitVecVal* burst, svBitVecVal* line) {
   const int np = g_model.codec.num_pins();

@@ -67,6 +67,19 @@ package ard_model_pkg;
     output model_line_t line,
     output int addr_rx
   );
+  // Decoder fields of the error-log record of a received burst read at line_addr with the
+  // model's marks: class (returned), reconstructed address, device of the located errors (CE;
+  // else -1), corrected code positions (bit p: position p), syndromes ([7:0] S1) and the number
+  // of located errors outside the erasures.
+  import "DPI-C" function int ard_model_decode_rec(
+    input model_burst_t burst,
+    input int line_addr,
+    output int addr_rx,
+    output int err_dev,
+    output bit [95:0] pos,
+    output bit [63:0] syn,
+    output int num_located
+  );
   import "DPI-C" function void ard_model_extract(
     input model_burst_t burst,
     output model_line_t line

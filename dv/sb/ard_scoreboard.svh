@@ -59,6 +59,10 @@ class ard_scoreboard extends ard_axi_listener;
   bit [7:0]    risk_val[int][int]; // line, byte offset -> value written by an at-risk write
   int unsigned n_wr_escapes;       // reads of at-risk lines that returned stale data with OKAY
   int unsigned n_wr_risk_lines;
+  // Port-parity injection (INJ_CTRL kind 6): W beats of port p still to pass before the one the
+  // port takes as having a parity error (-1: none announced). That beat's line is written
+  // poisoned and its write answered SLVERR.
+  int          inj_wpar_skip[NP];
   // Responses per line (read beats), for directed tests.
   int unsigned line_okay[int];
   int unsigned line_slverr[int];
@@ -78,6 +82,7 @@ class ard_scoreboard extends ard_axi_listener;
     foreach (n_b_by_resp[i]) n_b_by_resp[i] = 0;
     foreach (n_r_by_resp[i]) n_r_by_resp[i] = 0;
     foreach (r_active[p]) r_active[p] = null;
+    foreach (inj_wpar_skip[p]) inj_wpar_skip[p] = -1;
     ddr = null;
     pred_en = 1'b0;
     pred_persistent = 1'b1;
@@ -219,6 +224,8 @@ class ard_scoreboard extends ard_axi_listener;
     if (!r.mapped) return;
     void'(beat_line(t, beat, line, offs));
     bad = (par ^ parity_of(data)) & strb;
+    if (inj_wpar_skip[port] == 0) bad = '1;
+    if (inj_wpar_skip[port] >= 0) inj_wpar_skip[port]--;
     if (bad != '0) begin
       r.wpar = 1'b1;
       r.wpar_lines.push_back(line);

@@ -45,6 +45,15 @@ package ard_test_pkg;
   `include "ard_test_wr_crc_err.svh"
   `include "ard_test_alert_crc_retry.svh"
   `include "ard_test_cim_block_dep.svh"
+  `include "ard_elog_sb.svh"
+  `include "ard_test_scrub_base.svh"
+  `include "ard_test_scrub_patrol.svh"
+  `include "ard_test_scrub_mark.svh"
+  `include "ard_test_scrub_demand.svh"
+  `include "ard_test_scrub_race.svh"
+  `include "ard_test_scrub_init_pw.svh"
+  `include "ard_test_scrub_elog.svh"
+  `include "ard_test_scrub_inj.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -186,6 +195,34 @@ package ard_test_pkg;
       end
       "cim_block_dep": begin
         ard_test_cim_block_dep t = new(env, name, seed);
+        return t;
+      end
+      "scrub_patrol": begin
+        ard_test_scrub_patrol t = new(env, name, seed);
+        return t;
+      end
+      "scrub_mark": begin
+        ard_test_scrub_mark t = new(env, name, seed);
+        return t;
+      end
+      "scrub_demand": begin
+        ard_test_scrub_demand t = new(env, name, seed);
+        return t;
+      end
+      "scrub_race": begin
+        ard_test_scrub_race t = new(env, name, seed);
+        return t;
+      end
+      "scrub_init_pw": begin
+        ard_test_scrub_init_pw t = new(env, name, seed);
+        return t;
+      end
+      "scrub_elog": begin
+        ard_test_scrub_elog t = new(env, name, seed);
+        return t;
+      end
+      "scrub_inj": begin
+        ard_test_scrub_inj t = new(env, name, seed);
         return t;
       end
       default: return null;
