@@ -351,6 +351,63 @@ with correct data, POISON SLVERR, ADDR and UE under a persistent fault SLVERR):
 Tests that cannot pass until the decoder, the DEV_MARK register and POISON classification are
 built are listed in ``dv/tests/known_issues.txt`` with their reasons.
 
+Scrub and error log
+===================
+
+Written from the requirements ("Scrub and error log"), the architecture ("Errors and faults")
+and the unit page (doc/units/scrub.rst) with its registers (doc/registers.rst), not from the
+RTL. Expected records come from the C++ model: ``ard_model_decode_rec`` decodes the burst that
+the device model holds for the line (stored faults and announced read faults applied, the
+model's marks as erasures) and gives the class, the reconstructed received address, the
+syndromes with the expected address folded in, the code positions with a nonzero correction
+and the device of the located errors. The error-log scoreboard (``dv/sb/ard_elog_sb.svh``)
+reads ELOG_FIRST_* / ELOG_LAST_* over APB and compares class, source, port, expected and
+received address, syndromes, positions and the lowest one, device (CE), retry number, last
+flag and mark-used flag. Not compared, as the specification leaves them open: the device of
+ADDR, POISON and UE records, the positions of UE records, the reorder slot and read-queue
+entry; the time stamps are only checked to grow.
+
+Stored faults are bits flipped in the device model's storage (a latent fault in the DRAM);
+write-path faults use INJ_CTRL. The scrub box is rank 0, row 0, columns 0..7 of every bank
+(128 lines).
+
+* ``scrub_patrol``: five CE lines (one pin, a whole x4 device or three pins of an x8 device, a
+  check pin, two pins of one device, one pin by write-path injection) and one UE line (two
+  devices), at least 16 walk positions apart; one pass: 5 CE and 1 UE lines, 5 write-backs,
+  first record the first CE (source scrub), latest the UE line's last retry, overflow 6; the CE
+  lines stored clean with their data, the UE line unchanged (SCRUB_CTRL[2] clear); port reads
+  of the repaired lines log nothing; a second pass finds the UE line only.
+* ``scrub_mark``: threshold 4, a persistent read fault on one pin: the counter of (rank 0, d)
+  counts 1..4, the 4th CE marks d (DEV_MARK, DEV_MARK_STATUS, IRQ_DEV_MARK, class-12 record
+  with the device), a marked device counts no more; then the device dies (all pins, all beats)
+  and reads with the mark are corrected (x4: plus a pin error in another device), logged as CE
+  with the mark used; DEV_CE_CTRL[0] clears the counters.
+* ``scrub_demand``: demand scrub on; six CE lines of four shapes read once by a port: OKAY,
+  CE record of a port read, SCRUB_DEMAND_CNT and SCRUB_WB_CNT count one each, the line then
+  stored clean, a second read logs nothing; an RMW read of a CE line: source RMW, no
+  write-back, the merged line clean; demand scrub off: the line keeps its error.
+* ``scrub_race`` (corner case 2): 48 trials, a CE line read on port 0 and a whole-line write
+  from port 1 to the same line 0..94 port cycles after the read's AR; a watcher samples the
+  device storage each cycle. A race is a dropped write-back, a granted write-back whose port
+  write had its AW handshake before the write-back reached the DRAM, or a write-back merged
+  under the port write. The old data stored after the new data is an error; the port data must
+  be stored and read back (scoreboard). The test prints the counts and fails below 4 races.
+* ``scrub_init_pw``: ECC initialization of the never-written box, then at once partial writes
+  from every port and reads: all OKAY, no record, every box line a clean codeword of the
+  model's data (no poisoned line).
+* ``scrub_elog``: five CE reads: first = the first, latest = the fifth, overflow 3, time stamps
+  grow; ELOG_IRQ_STATUS W1C per bit; ELOG_CTRL[0] empties the log; a poisoned line (POISON,
+  complemented address, no retry), then a line holding another line's codeword (ADDR, latest =
+  last retry with the reconstructed address, overflow 2); with ELOG_IRQ_ENABLE = 0 the status
+  bits are still set and IRQ_ELOG is not.
+* ``scrub_inj``: INJ_CTRL kinds 0 (pin; and a skip count of 2 with once), 1 (device), 2
+  (folded address), 5 (write-buffer bits, one and two), 6 (port parity at port 1): the stored
+  line's class, the read's response, the log records (decoder records predicted by the model;
+  classes 5, 6, 8 with the port) and the FAULT_SRC_STATUS bit. Kinds 3, 4, 7 and 8 belong to the
+  write-CRC and command-monitor tests.
+
+Results are in dv/tests/known_issues.txt for the tests that fail.
+
 Device model checks
 ===================
 

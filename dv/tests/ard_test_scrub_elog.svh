@@ -17,6 +17,7 @@ class ard_test_scrub_elog extends ard_test_scrub_base;
   virtual task body();
     bit [31:0] la;
     bit [31:0] la2;
+    bit [31:0] ce_lines[5];
     bit [31:0] t0;
     bit [31:0] t1;
     ard_elog_sb::rec_t exp_first;
@@ -28,6 +29,7 @@ class ard_test_scrub_elog extends ard_test_scrub_base;
     clear_log();
     for (int unsigned k = 0; k < 5; k++) begin
       la = box_line_at(11 * k + 2);
+      ce_lines[k] = la;
       store_pin_fault(la, $urandom_range(NUM_PINS - 1), 8'($urandom_range(1, 255)));
       if (k == 0) exp_first = elog.predict_dec(stored(la), la, ard_elog_sb::SRC_PORT, 0, 0, 1'b1,
                                                1'b0);
@@ -83,9 +85,11 @@ class ard_test_scrub_elog extends ard_test_scrub_base;
     expect_reg(ELOG_IRQ_STATUS, 32'hc, 32'h3ffe, "ADDR and POISON classes");
     expect_reg(IRQ_STATUS, 32'h0, 32'(1) << IRQ_ELOG, "no IRQ_ELOG with the classes disabled");
     wr(ELOG_IRQ_ENABLE, 32'h3ffe);
-    // Both lines rewritten clean for the end-of-test storage check.
+    // Every faulty line rewritten clean for the end-of-test storage check (demand scrub is
+    // off: the CE lines keep their stored error).
     write_line(0, box_axi(la));
     write_line(0, box_axi(la2));
+    foreach (ce_lines[k]) write_line(0, box_axi(ce_lines[k]));
     elog_verdict();
   endtask
 
