@@ -1,7 +1,8 @@
 // ard_model_pkg: DPI-C imports of the C++ transaction model (dv/model/ard_model.cpp): address
 // map, RS codec (encode, syndromes, decoder and classification with marked devices, self-checks
-// against the galois vectors) and the memory model with its byte candidates. Lines and bursts are passed at the widest configuration's size (512 and 576
-// bits); the model uses the low NUM_DQ x 8 and NUM_PINS x 8 bits.
+// against the galois vectors), the decoder fields of an error-log record, and the memory model
+// with its byte candidates. Lines and bursts are passed at the widest configuration's size (512
+// and 576 bits); the model uses the low NUM_DQ x 8 and NUM_PINS x 8 bits.
 package ard_model_pkg;
 
   typedef bit [511:0] model_line_t;

@@ -171,9 +171,25 @@ class ard_elog_sb;
 
   function string sprint(rec_t r);
     return $sformatf(
-        "valid %0b class %0d src %0d port %0d dev %0d/%0b last %0b mark %0b retry %0d low %0d addr %08h rx %08h syn %016h pos %019h",
-        r.valid, r.cls, r.src, r.port, r.dev, r.dev_valid, r.last, r.mark_used, r.retry,
-        r.low_pos, r.addr, r.addr_rx, r.syn, r.pos[75:0]);
+        {
+          "valid %0b class %0d src %0d port %0d dev %0d/%0b last %0b mark %0b retry %0d low %0d",
+          " addr %08h rx %08h syn %016h pos %019h"
+        },
+        r.valid,
+        r.cls,
+        r.src,
+        r.port,
+        r.dev,
+        r.dev_valid,
+        r.last,
+        r.mark_used,
+        r.retry,
+        r.low_pos,
+        r.addr,
+        r.addr_rx,
+        r.syn,
+        r.pos[75:0]
+    );
   endfunction
 
   // Compares a record read over APB with the prediction; returns 1 when they agree.

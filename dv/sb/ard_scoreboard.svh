@@ -15,7 +15,9 @@
 // correct data, POISON with SLVERR, ADDR and UE with SLVERR when the fault persists over the
 // retries. Writes issued while wr_at_risk is set (a command/address error on WR) may have missed
 // their line: their old values stay candidates, and an OKAY read of such a line that does not
-// return the written data is counted as a write escape (printed).
+// return the written data is counted as a write escape (printed). A port-parity injection
+// announced by the test (inj_wpar_skip) makes the chosen W beat a parity error: its line is
+// recorded poisoned and the write must be answered SLVERR.
 class ard_scoreboard extends ard_axi_listener;
 
   localparam int unsigned DATA_W = ard_tb_cfg_pkg::TB_DATA_W;

@@ -193,8 +193,9 @@ class ard_test_scrub_base extends ard_test_ecc_base;
     ard_model_pkg::ard_model_extract(burst, line);
     now = longint'($time) + 1;
     for (int b = 0; b < int'(LINE_BYTES); b++) begin
-      if (ard_model_pkg::ard_model_check_byte(int'(la), b, int'(line[b*8+:8]), now, now, flags) ==
-          0) begin
+      if (ard_model_pkg::ard_model_check_byte(
+              int'(la), b, int'(line[b*8+:8]), now, now, flags
+          ) == 0) begin
         fail($sformatf("%s: line %08h stored clean with wrong data at byte %0d", what, la, b));
         return;
       end
@@ -257,10 +258,12 @@ class ard_test_scrub_base extends ard_test_ecc_base;
   // Fails the test on error-log scoreboard errors.
   function void elog_verdict();
     if (elog != null && elog.errors != 0)
-      fail($sformatf("%0d error-log record mismatches (of %0d compared)", elog.errors,
-                     elog.n_compared));
-    if (elog != null) $display("ELOG SCOREBOARD: %0d records compared, %0d mismatches",
-                               elog.n_compared, elog.errors);
+      fail($sformatf(
+           "%0d error-log record mismatches (of %0d compared)", elog.errors, elog.n_compared));
+    if (elog != null)
+      $display(
+          "ELOG SCOREBOARD: %0d records compared, %0d mismatches", elog.n_compared, elog.errors
+      );
   endfunction
 
 endclass

@@ -31,8 +31,8 @@ class ard_test_scrub_elog extends ard_test_scrub_base;
       la = box_line_at(11 * k + 2);
       ce_lines[k] = la;
       store_pin_fault(la, $urandom_range(NUM_PINS - 1), 8'($urandom_range(1, 255)));
-      if (k == 0) exp_first = elog.predict_dec(stored(la), la, ard_elog_sb::SRC_PORT, 0, 0, 1'b1,
-                                               1'b0);
+      if (k == 0)
+        exp_first = elog.predict_dec(stored(la), la, ard_elog_sb::SRC_PORT, 0, 0, 1'b1, 1'b0);
       exp_last = elog.predict_dec(stored(la), la, ard_elog_sb::SRC_PORT, 0, 0, 1'b1, 1'b0);
       read_line(0, box_axi(la), 16'(k));
       if (k == 0) begin
@@ -64,8 +64,9 @@ class ard_test_scrub_elog extends ard_test_scrub_base;
     env.ddr.poke(la, burst[8*NUM_PINS-1:0]);
     exp_first = elog.predict_dec(stored(la), la, ard_elog_sb::SRC_PORT, 0, 0, 1'b1, 1'b0);
     if (exp_first.cls != ard_elog_sb::LOG_POISON || exp_first.addr_rx != ~la)
-      fail($sformatf("model: poisoned line class %0d, received address %08h", exp_first.cls,
-                     exp_first.addr_rx));
+      fail($sformatf(
+           "model: poisoned line class %0d, received address %08h", exp_first.cls, exp_first.addr_rx
+           ));
     read_line(0, box_axi(la), 16'h1);
     if (slverr_of(int'(la)) == 0) fail("poisoned line: not answered SLVERR");
     check_log(exp_first, exp_first, 0, "poisoned line");
@@ -75,8 +76,11 @@ class ard_test_scrub_elog extends ard_test_scrub_base;
     env.ddr.poke(la2, burst[8*NUM_PINS-1:0]);
     exp_last = elog.predict_dec(stored(la2), la2, ard_elog_sb::SRC_PORT, 0, RETRY_MAX, 1'b1, 1'b0);
     if (exp_last.cls != ard_elog_sb::LOG_ADDR || exp_last.addr_rx != (la2 ^ 32'h80))
-      fail($sformatf("model: wrong-line codeword class %0d, received address %08h", exp_last.cls,
-                     exp_last.addr_rx));
+      fail($sformatf(
+           "model: wrong-line codeword class %0d, received address %08h",
+           exp_last.cls,
+           exp_last.addr_rx
+           ));
     wr(ELOG_IRQ_ENABLE, 32'h0);
     wr(IRQ_STATUS, 32'hffff_ffff);
     read_line(0, box_axi(la2), 16'h2);

@@ -53,13 +53,16 @@ class ard_test_scrub_init_pw extends ard_test_scrub_base;
     join
     env.drain(drain_cycles);
     for (int unsigned i = 0; i < N_BOX; i += 3)
-      env.drv[i % NP].submit(make_txn(1'b0, 16'(i % 4), box_axi(box_line_at(i)),
-                                      LINE_BYTES / STRB_W - 1));
+      env.drv[i%NP].submit(make_txn(
+                           1'b0, 16'(i % 4), box_axi(box_line_at(i)), LINE_BYTES / STRB_W - 1));
     env.drain(drain_cycles);
     env.wait_dram_idle(500);
     if (env.sb.n_b_by_resp[2] != 0 || env.sb.n_r_by_resp[2] != 0)
-      fail($sformatf("error responses after the fill: B SLVERR %0d, R SLVERR %0d",
-                     env.sb.n_b_by_resp[2], env.sb.n_r_by_resp[2]));
+      fail($sformatf(
+           "error responses after the fill: B SLVERR %0d, R SLVERR %0d",
+           env.sb.n_b_by_resp[2],
+           env.sb.n_r_by_resp[2]
+           ));
     expect_reg(ELOG_IRQ_STATUS, 32'h0, 32'h1fe, "no decoder or write-path error after the fill");
     elog.check_empty("after the fill and the partial writes");
     for (int unsigned i = 0; i < N_BOX; i++) expect_clean_stored(box_line_at(i), "box line");

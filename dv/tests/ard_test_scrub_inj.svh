@@ -132,8 +132,7 @@ class ard_test_scrub_inj extends ard_test_scrub_base;
     elog.check(1'b1, elog.predict_other(ard_elog_sb::LOG_WBUF_UE), "kind 5, two bits");
     expect_src(5, "kind 5, two bits: fault source wbuf_ue");
     if (stored_class(la[5]) != ard_model_pkg::MODEL_ERR_POISON)
-      fail($sformatf("kind 5, two bits: stored class %0d, expected POISON",
-                     stored_class(la[5])));
+      fail($sformatf("kind 5, two bits: stored class %0d, expected POISON", stored_class(la[5])));
     read_and_check(la[5], "kind 5, two bits: read of the poisoned line");
     // Kind 6: port parity at port 1.
     clear_log();

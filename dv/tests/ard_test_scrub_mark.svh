@@ -87,8 +87,10 @@ class ard_test_scrub_mark extends ard_test_scrub_base;
     env.sb.cov_src = ard_cov::ES_RD_DATA;
     env.sb.cov_shape = (DEV_W == 4) ? ard_cov::SH_DEV_PIN : ard_cov::SH_DEV;
     for (int k = 0; k < 16; k++)
-      env.drv[0].submit(make_txn(1'b0, 16'(k % 4), box_axi(box_line_at($urandom_range(N_BOX - 1))),
-                                 LINE_BYTES / STRB_W - 1));
+      env.drv[0].submit(
+          make_txn(
+          1'b0, 16'(k % 4), box_axi(box_line_at($urandom_range(N_BOX - 1))), LINE_BYTES / STRB_W - 1
+          ));
     env.drain(drain_cycles);
     env.ddr.clear_faults();
     env.sb.clear_rd_faults();

@@ -4,10 +4,11 @@
 // a whole x4 device (three pins of an x8 device), a check pin, two pins of one device, all
 // stored in the device model, and one pin written through the write-path injection (INJ_CTRL
 // kind 0, address match, once); a sixth line gets a two-device fault (UE, left as it is with
-// SCRUB_CTRL[2] clear). One pass must count 5 CE and 1 UE lines and 5 write-backs, keep the first CE as the first record and
-// the UE line's last retry as the latest (overflow: every other report), and leave every CE
-// line clean with its data. Port reads of the repaired lines then log nothing (no CE), and a
-// second pass finds only the UE line. The UE line is rewritten at the end.
+// SCRUB_CTRL[2] clear). One pass must count 5 CE and 1 UE lines and 5 write-backs, keep the
+// first CE as the first record and the UE line's last retry as the latest (overflow: every
+// other report), and leave every CE line clean with its data. Port reads of the repaired
+// lines then log nothing (no CE), and a second pass finds only the UE line. The UE line is
+// rewritten at the end.
 class ard_test_scrub_patrol extends ard_test_scrub_base;
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
@@ -60,14 +61,17 @@ class ard_test_scrub_patrol extends ard_test_scrub_base;
     store_pin_fault(la[5], pin_of(d1, 0), 8'($urandom_range(1, 255)));
     store_pin_fault(la[5], pin_of(d2, DEV_W - 1), 8'($urandom_range(1, 255)));
     for (int k = 0; k < 6; k++) begin
-      if (stored_class(la[k]) != ((k == 5) ? ard_model_pkg::MODEL_ERR_UE :
-                                  ard_model_pkg::MODEL_ERR_CE))
-        fail($sformatf("setup: line %0d (%08h) stored with class %0d", k, la[k],
-                       stored_class(la[k])));
+      if (stored_class(
+              la[k]
+          ) != ((k == 5) ? ard_model_pkg::MODEL_ERR_UE : ard_model_pkg::MODEL_ERR_CE))
+        fail($sformatf("setup: line %0d (%08h) stored with class %0d", k, la[k], stored_class(la[k])
+             ));
     end
     // Predictions from the stored bursts: the first CE, and the UE line's last retry.
-    exp_first = elog.predict_dec(stored(la[0]), la[0], ard_elog_sb::SRC_SCRUB, 0, 0, 1'b1, 1'b0);
-    exp_last = elog.predict_dec(stored(la[5]), la[5], ard_elog_sb::SRC_SCRUB, 0, RETRY_MAX, 1'b1, 1'b0);
+    exp_first = elog.predict_dec(stored(la[0]), la[0], ard_elog_sb::SRC_SCRUB, 0, 0, 1'b1,
+                                 1'b0);
+    exp_last = elog.predict_dec(stored(la[5]), la[5], ard_elog_sb::SRC_SCRUB, 0, RETRY_MAX, 1'b1,
+                                1'b0);
     clear_log();
     wr(SCRUB_CTRL, 32'h0);
     patrol_pass();
@@ -90,7 +94,8 @@ class ard_test_scrub_patrol extends ard_test_scrub_base;
     expect_reg(SCRUB_ERR_CNT, 32'h0002_0005, 32'hffff_ffff, "second pass: one more UE line");
     expect_reg(SCRUB_WB_CNT, 32'h0000_0005, 32'hffff_ffff, "second pass: no write-back");
     rd(ELOG_FIRST_INFO, d);
-    if (d[3:0] != 4'(ard_elog_sb::LOG_UE)) fail($sformatf("second pass: first record class %0d", d[3:0]));
+    if (d[3:0] != 4'(ard_elog_sb::LOG_UE))
+      fail($sformatf("second pass: first record class %0d", d[3:0]));
     write_line(0, box_axi(la[5]));
     expect_clean_stored(la[5], "rewritten UE line");
     elog_verdict();

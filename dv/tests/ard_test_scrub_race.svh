@@ -74,11 +74,11 @@ class ard_test_scrub_race extends ard_test_scrub_base;
         begin
           env.drv[0].submit(rt);
           while (env.axi_vif[0].arvalid !== 1'b1 || env.axi_vif[0].arready !== 1'b1)
-            @(posedge env.axi_vif[0].aclk);
+          @(posedge env.axi_vif[0].aclk);
           repeat (delay) @(posedge env.axi_vif[0].aclk);
           env.drv[1].submit(wt);
           while (env.axi_vif[1].awvalid !== 1'b1 || env.axi_vif[1].awready !== 1'b1)
-            @(posedge env.axi_vif[1].aclk);
+          @(posedge env.axi_vif[1].aclk);
           t_aw = longint'($time);
           env.drain(drain_cycles);
           env.wait_dram_idle(300);
@@ -122,21 +122,28 @@ class ard_test_scrub_race extends ard_test_scrub_base;
       end
       if (old_after_new) begin
         n_lost++;
-        fail($sformatf("trial %0d (delay %0d): line %08h: the write-back's old data was stored %s",
-                       k, delay, la, "after the port write"));
+        fail($sformatf(
+             "trial %0d (delay %0d): line %08h: the write-back's old data was stored %s",
+             k,
+             delay,
+             la,
+             "after the port write"
+             ));
       end
       // The port's data is the stored value and what a read returns.
       expect_clean_stored(la, $sformatf("trial %0d (delay %0d)", k, delay));
       read_line(0, box_axi(la), 16'h3);
-      $display("RACE: trial %0d delay %0d: demand %0d granted %0d dropped %0d wb %0t aw %0t new %0t",
-               k, delay, dm1[15:0] - dm0[15:0], wb1[15:0] - wb0[15:0], wb1[31:16] - wb0[31:16],
-               t_wb, t_aw, t_new);
+      $display(
+          "RACE: trial %0d delay %0d: demand %0d granted %0d dropped %0d wb %0t aw %0t new %0t", k,
+          delay, dm1[15:0] - dm0[15:0], wb1[15:0] - wb0[15:0], wb1[31:16] - wb0[31:16], t_wb, t_aw,
+          t_new);
     end
     $display("RACE: %0d trials: %0d races (%0d write-backs dropped, %0d write-backs pending %s",
              N_TRIALS, n_race, n_drop, n_overlap, "at the port write's AW, ");
     $display("RACE: %0d merged), %0d write-backs first, %0d reads without demand scrub, %0d lost",
              n_merged, n_wb_first, n_no_demand, n_lost);
-    if (n_race < 4) fail($sformatf("the race happened in %0d of %0d trials only", n_race, N_TRIALS));
+    if (n_race < 4)
+      fail($sformatf("the race happened in %0d of %0d trials only", n_race, N_TRIALS));
     elog_verdict();
   endtask
 
