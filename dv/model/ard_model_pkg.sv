@@ -1,7 +1,8 @@
 // ard_model_pkg: DPI-C imports of the C++ transaction model (dv/model/ard_model.cpp): address
 // map, RS codec (encode, syndromes, decoder and classification with marked devices, self-checks
-// against the galois vectors) and the memory model with its byte candidates. Lines and bursts are passed at the widest configuration's size (512 and 576
-// bits); the model uses the low NUM_DQ x 8 and NUM_PINS x 8 bits.
+// against the galois vectors), the decoder fields of an error-log record, and the memory model
+// with its byte candidates. Lines and bursts are passed at the widest configuration's size (512
+// and 576 bits); the model uses the low NUM_DQ x 8 and NUM_PINS x 8 bits.
 package ard_model_pkg;
 
   typedef bit [511:0] model_line_t;
@@ -66,6 +67,19 @@ package ard_model_pkg;
     input int line_addr,
     output model_line_t line,
     output int addr_rx
+  );
+  // Decoder fields of the error-log record of a received burst read at line_addr with the
+  // model's marks: class (returned), reconstructed address, device of the located errors (CE;
+  // else -1), corrected code positions (bit p: position p), syndromes ([7:0] S1) and the number
+  // of located errors outside the erasures.
+  import "DPI-C" function int ard_model_decode_rec(
+    input model_burst_t burst,
+    input int line_addr,
+    output int addr_rx,
+    output int err_dev,
+    output bit [95:0] pos,
+    output bit [63:0] syn,
+    output int num_located
   );
   import "DPI-C" function void ard_model_extract(
     input model_burst_t burst,
