@@ -9,16 +9,19 @@
 // model error; the scoreboard checks the data of every read.
 class ard_test_cim_block_dep extends ard_test_base;
 
-  // Register addresses and fields of the monitor (its register package, doc/registers.rst).
-  localparam bit [11:0] CIM_CTRL = 12'h8C0;
-  localparam bit [11:0] CIM_STATUS = 12'h8C4;
-  localparam bit [11:0] CIM_VIOL_INFO = 12'h8C8;
-  localparam bit [11:0] CIM_INJ_SEL = 12'h8E0;
-  localparam bit [11:0] CIM_INJ_XOR = 12'h8E4;
-  localparam bit [11:0] REPLAY_COUNT = 12'h904;
-  localparam bit [11:0] INJ_CTRL = 12'h440;
-  localparam bit [3:0] INJ_KIND_MON_RULE = 4'd7;
-  localparam bit [3:0] CMD_ACT = 4'd1;
+  // Register addresses and fields of the monitor (its register package, doc/registers.rst) and
+  // of the injection control (register map and configuration packages).
+  localparam bit [11:0] CIM_CTRL = ard_cim_regs_pkg::REG_CIM_CTRL;
+  localparam bit [11:0] CIM_STATUS = ard_cim_regs_pkg::REG_CIM_STATUS;
+  localparam bit [11:0] CIM_VIOL_INFO = ard_cim_regs_pkg::REG_CIM_VIOL_INFO;
+  localparam bit [11:0] CIM_INJ_SEL = ard_cim_regs_pkg::REG_CIM_INJ_SEL;
+  localparam bit [11:0] CIM_INJ_XOR = ard_cim_regs_pkg::REG_CIM_INJ_XOR;
+  localparam bit [11:0] REPLAY_COUNT = ard_cim_regs_pkg::REG_REPLAY_COUNT;
+  localparam bit [11:0] INJ_CTRL = ard_regs_map_pkg::REG_INJ_CTRL;
+  localparam bit [3:0] INJ_KIND_MON_RULE = ard_csr_pkg::INJ_MON_RULE;
+  localparam bit [3:0] CMD_ACT = ard_pkg::CMD_ACT;
+  localparam int unsigned ST_INJ_DONE = ard_cim_regs_pkg::CIM_ST_INJ_DONE_BIT;
+  localparam int unsigned ST_BLOCKED = ard_cim_regs_pkg::CIM_ST_BLOCKED_BIT;
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
     super.new(env_h, test_name, test_seed);
@@ -57,10 +60,10 @@ class ard_test_cim_block_dep extends ard_test_base;
       apb_rd(REPLAY_COUNT, rc0);
       apb_wr(CIM_STATUS, 32'hffff_ffff);
       sel = '0;
-      sel[3:0] = CMD_ACT;
-      sel[11:4] = 8'(10 + 7 * i);
-      if (fields[i] == 8) sel[15] = 1'b1;
-      else sel[14:12] = 3'(fields[i]);
+      sel[ard_cim_regs_pkg::IS_CMD_LSB+:4] = CMD_ACT;
+      sel[ard_cim_regs_pkg::IS_N_LSB+:8] = 8'(10 + 7 * i);
+      if (fields[i] == 8) sel[ard_cim_regs_pkg::IS_EARLY_BIT] = 1'b1;
+      else sel[ard_cim_regs_pkg::IS_FIELD_LSB+:3] = 3'(fields[i]);
       apb_wr(CIM_INJ_SEL, sel);
       apb_wr(CIM_INJ_XOR, (fields[i] == 3) ? 32'h0000_0004 : 32'h0000_0001);
       apb_wr(INJ_CTRL, {24'h0, INJ_KIND_MON_RULE, 4'b0011});  // enable, once, monitor rule
@@ -76,9 +79,9 @@ class ard_test_cim_block_dep extends ard_test_base;
       $display(
           "CIM BLOCK: injection field %0d: CIM_STATUS %08h, CIM_VIOL_INFO %08h, recoveries %0d",
           fields[i], st, vi, rc1 - rc0);
-      if (!st[9])
+      if (!st[ST_INJ_DONE])
         fail($sformatf("injection field %0d was not applied (CIM_STATUS %08h)", fields[i], st));
-      if (!st[1])
+      if (!st[ST_BLOCKED])
         fail($sformatf("injection field %0d: no command blocked (CIM_STATUS %08h)", fields[i], st));
       if (rc1 == rc0)
         fail($sformatf("injection field %0d: no recovery after the block", fields[i]));
