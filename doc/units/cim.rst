@@ -286,7 +286,8 @@ The copy holds the 32 timing registers, ``TIM_PREAMBLE``, the five DFI registers
 scheduler registers, decoded from the register write stream with the register map's own packing
 (``cfg_write``), reset to the configuration's defaults. Each word has an even-parity bit written
 with it; every cycle each word is checked against its bit, and a mismatch sets
-``CIM_STATUS[2]`` and pulses the fault ``tim_copy_par`` (fatal) once per error. The checks go on
+``CIM_STATUS[2]`` and pulses the fault ``tim_copy_par`` (fatal) once per error, that is each time
+a word turns bad (a second bad word is reported while the first is still bad). The checks go on
 with the copy as it is. Registers are expected to change only while no command is issued, as for
 the timing engine.
 

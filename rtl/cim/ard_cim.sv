@@ -132,6 +132,7 @@ module ard_cim
   // verilator lint_on UNUSEDSIGNAL
   cim_dly_t   cp_dly;
   logic       cp_par_err;
+  logic       cp_par_new;
   logic       flip_valid;
   logic [5:0] flip_idx;
 
@@ -149,7 +150,8 @@ module ard_cim
     .o_dfi       (cp_dfi),
     .o_sched     (cp_sched),
     .o_dly       (cp_dly),
-    .o_par_err   (cp_par_err)
+    .o_par_err   (cp_par_err),
+    .o_par_new   (cp_par_new)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -362,13 +364,10 @@ module ard_cim
   reg_data_t             vinfo_nxt;
   line_addr_t            vaddr_nxt;
   logic                  any_viol;
-  logic                  par_err_prev_r;
-  logic                  par_err_rise;
   logic                  row_is_first;
 
   always_comb begin
     any_viol     = row_viol || col_viol;
-    par_err_rise = cp_par_err && !par_err_prev_r;
     // Record the violation of the earlier phase of the two
     row_is_first = row_viol && (!col_viol || (inj_row.phase <= inj_col.phase));
     vinfo_nxt    = '0;
@@ -419,12 +418,10 @@ module ard_cim
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      status_r       <= '0;
-      par_err_prev_r <= 1'b0;
+      status_r <= '0;
     end else begin
       // A new event wins over a clear of the same cycle.
-      status_r       <= (status_r & ~status_clr) | status_set;
-      par_err_prev_r <= cp_par_err;
+      status_r <= (status_r & ~status_clr) | status_set;
     end
   end
 
@@ -521,7 +518,7 @@ module ard_cim
   assign o_fault_replay_gap   = rec_gap;
   assign o_fault_alert_limit  = rec_limit;
   assign o_fault_alert_tmo    = rec_tmo;
-  assign o_fault_tim_copy_par = par_err_rise;
+  assign o_fault_tim_copy_par = cp_par_new;
 
 `ifndef SYNTHESIS
   // Every violation is printed (simulation only), so that a test log shows what was flagged.

@@ -97,9 +97,11 @@ module ard_cim_inj
       target_r    <= 1'b0;
       flip_done_r <= 1'b0;
     end else if (i_restart) begin
+      // The registers hold the written value here: with n = 1 the first command of the kind
+      // after the restart is the target, even in the cycle right after it.
       armed_r     <= 1'b1;
       cnt_r       <= '0;
-      target_r    <= 1'b0;
+      target_r    <= (sel_n == '0);
       flip_done_r <= 1'b0;
     end else begin
       cnt_r    <= cnt_nxt;

@@ -3,12 +3,14 @@
 // Function: decodes the register write stream for the TIM_*, TIM_PREAMBLE, DFI_* and SCHED_*
 // registers (the same accepted writes that the register file stores) into a private copy of
 // the register words, reset to csr_cfg_default(CFG), and keeps one even-parity bit per word,
-// written with the word. Every cycle each word is checked against its parity bit; a mismatch is reported
-// as a level (o_par_err) until the word is written again. i_flip_valid inverts parity bit
+// written with the word. Every cycle each word is checked against its parity bit; a mismatch
+// is reported as a level (o_par_err) until the word is written again, and o_par_new pulses
+// with it each time a word turns bad (a second bad word while the first is still bad pulses
+// again). i_flip_valid inverts parity bit
 // i_flip_idx (diagnostic injection). The derived delays (ard_cim_pkg::cim_dly_t) are formed
 // from the copy and registered.
-// Latency: a write in cycle c is in the copy in c+1 and in o_dly in c+2; o_par_err is
-// registered (the check of the copy of cycle c is in o_par_err in c+1).
+// Latency: a write in cycle c is in the copy in c+1 and in o_dly in c+2; o_par_err and
+// o_par_new are registered (the check of the copy of cycle c is in them in c+1).
 // Handshakes: none.
 module ard_cim_tcopy
   import ard_pkg::*;
@@ -33,7 +35,8 @@ module ard_cim_tcopy
   output dfi_cfg_t  o_dfi,
   output sched_cfg_t o_sched,
   output cim_dly_t  o_dly,
-  output logic      o_par_err
+  output logic      o_par_err,
+  output logic      o_par_new   // pulse: a word's parity turned bad
 );
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
@@ -97,7 +100,10 @@ module ard_cim_tcopy
     end
   end
 
-  logic par_err_r;
+  // Per-word error flags: o_par_err is their OR; o_par_new pulses (with o_par_err) when a word
+  // turns bad, so that an error in a second word while the first is still bad is reported too.
+  logic [NW-1:0] bad_r;
+  logic          par_new_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -105,15 +111,18 @@ module ard_cim_tcopy
         word_r[k] <= word_reset(k);
         par_r[k]  <= ^word_reset(k);
       end
-      par_err_r <= 1'b0;
+      bad_r     <= '0;
+      par_new_r <= 1'b0;
     end else begin
-      word_r    <= word_nxt;
-      par_r     <= par_nxt;
-      par_err_r <= |par_bad;
+      word_r <= word_nxt;
+      par_r  <= par_nxt;
+      bad_r  <= par_bad;
+      par_new_r <= |(par_bad & ~bad_r);
     end
   end
 
-  assign o_par_err = par_err_r;
+  assign o_par_err = |bad_r;
+  assign o_par_new = par_new_r;
 
   // Fields (layout of ard_regs_map_pkg::cfg_read)
   localparam int unsigned W_PRE = NUM_TIM;
