@@ -498,7 +498,8 @@ expected blocked too. Checked: legal commands pass unchanged, violating ones lea
 deselect with blocking, ``CIM_VIOL_INFO`` (rule among the reference's, command, rank, bank,
 phase, slot, blocked bit) and ``CIM_VIOL_ADDR`` after each planted violation, ``o_irq_cim``
 within 2 cycles of each violation and never otherwise, ``CIM_VIOL_COUNT`` and
-``CIM_BLOCK_COUNT``, CA parity injection on the n-th command of each kind (``o_par_inv`` on its
+``CIM_BLOCK_COUNT`` (cycles with a violating or a blocked command), two commands on one phase
+(the column command flagged and blocked, the row command unchanged), CA parity injection on the n-th command of each kind (``o_par_inv`` on its
 phase only), the timing-copy parity error (fault pulse and ``CIM_STATUS``). The recovery
 requests that a block starts are served as the scheduler would. Counts per rule are printed; a
 rule never planted is a check that did not run and fails the test.

@@ -124,6 +124,10 @@ module tb_cim_env #(
   int unsigned   n_legal;
   int unsigned   n_viol_cmds;      // commands the reference found violating
   int unsigned   n_blocked_exp;
+  // CIM_VIOL_COUNT and CIM_BLOCK_COUNT count cycles with a violating (blocked) command
+  // (doc/registers.rst): two violating commands of one cycle count once.
+  int unsigned   n_viol_cycles;
+  int unsigned   n_block_cycles;
   int unsigned   n_irq;
   int unsigned   n_planted[int unsigned];
   int unsigned   n_detected[int unsigned];
@@ -358,10 +362,10 @@ module tb_cim_env #(
       end
     end
     n_cmds += ord.size();
-    // The monitor's final commands: unchanged, or a deselect when blocked.
-    if (same_phase && block_en) begin
-      check(!(row_out.valid && col_out.valid), "a same-phase pair passed unblocked");
-    end else begin
+    // The monitor's final commands: unchanged, or a deselect when blocked. Two commands on one
+    // phase: the column command is the violating one (ard_dfi_cmd gives the phase to the row
+    // command, doc/units/cim.rst "Rules"), so a legal row command passes unchanged.
+    begin
       if (row != null) begin
         if (block_en && rviol) begin
           check(!row_out.valid, $sformatf(
@@ -384,6 +388,8 @@ module tb_cim_env #(
     end
     any = rviol || cviol;
     if (any) exp_irq_q.push_back(cyc);
+    if (any) n_viol_cycles++;
+    if (any && block_en) n_block_cycles++;
     if (!any && ord.size() != 0) n_legal += ord.size();
     // CA parity: no inversion without an injection.
     if (inject.en == 1'b0) check(par_inv == '0, "CA parity inverted without an injection");
@@ -498,7 +504,7 @@ module tb_cim_env #(
         )
     );
     check(vi[VI_VALID_BIT] && ok, {"rule of ", what});
-    if (vi[VI_VALID_BIT] && ok && rule != RULE_PAIR && plant_rule != RULE_SAME_PHASE) begin
+    if (vi[VI_VALID_BIT] && ok && rule != RULE_PAIR) begin
       check(
           vi[VI_CMD_LSB+:4] == 4'(first_cmd.cmd) &&
             vi[VI_RANK_LSB+:2] == 2'(first_cmd.rank) &&
@@ -820,6 +826,8 @@ module tb_cim_env #(
     cyc          = 0;
     mnt_wait     = 0;
     n_fail_print = 0;
+    n_viol_cycles = 0;
+    n_block_cycles = 0;
     first_cmd    = null;
     // Wait for the seed from the top.
     @(posedge i_clk);
@@ -892,10 +900,18 @@ module tb_cim_env #(
     traffic(1000);
     reg_read(REG_CIM_VIOL_COUNT, rv);
     reg_read(REG_CIM_BLOCK_COUNT, rv2);
-    check(rv == n_viol_cmds, $sformatf(
-          "CIM_VIOL_COUNT %0d, the reference found %0d violating commands", rv, n_viol_cmds));
-    check(rv2 == n_blocked_exp, $sformatf(
-          "CIM_BLOCK_COUNT %0d, the reference expects %0d blocked commands", rv2, n_blocked_exp));
+    check(rv == n_viol_cycles, $sformatf(
+          "CIM_VIOL_COUNT %0d, the reference found %0d cycles with a violation (%0d commands)",
+          rv,
+          n_viol_cycles,
+          n_viol_cmds
+          ));
+    check(rv2 == n_block_cycles, $sformatf(
+          "CIM_BLOCK_COUNT %0d, the reference expects %0d cycles with a block (%0d commands)",
+          rv2,
+          n_block_cycles,
+          n_blocked_exp
+          ));
 
     // ---- CA parity injection on every command kind ------------------------------------------
     begin
