@@ -282,7 +282,7 @@ class ecc_dec_env #(
     $display("%s: lines in flight at most %0d", name, max_in_flight);
     $display("%s: MISCORRECTIONS beyond the policy: %0d of %0d beyond-capacity line checks", name,
              chk.n_miscorrect, chk.n_beyond);
-    $display({"%s: MISCORRECTIONS with 8 erasures (silent wrong data, a limitation of the ",
-              "code): %0d of %0d line checks"}, name, chk.n_miscorrect_f8, chk.n_beyond_f8);
+    $display("%s: MISCORRECTIONS with 8 erasures (silent wrong data): %0d of %0d line checks",
+             name, chk.n_miscorrect_f8, chk.n_beyond_f8);
   endfunction
 endclass
