@@ -302,19 +302,31 @@ errors; the poison pattern; errors in two devices (UE); one marked device with e
 errors in one other device (CE), one mark plus errors in two devices (UE), one mark plus 1..2
 address errors (ADDR), two marks; beyond the capacity: 5..8 random errors, 5..8 errors in two
 devices (x8: in one device), errors outside the marks with f = 8, one x4 mark plus 3 errors,
-and a poisoned line read with a mark. Inside the policy the generator asserts that galois
-returns exactly the injected pattern.
+and a poisoned line read with a mark; then (drawn last, so the records before them do not
+change) mark inputs the decoder ignores: mark 0 naming a device beyond the channel (x4: half
+with mark 1 applied alone) and, at x4, mark 1 naming mark 0's device. Inside the policy the
+generator asserts that galois returns exactly the injected pattern.
 
-Decisions where the policy text leaves a choice (the testbench checks these):
+Decisions where the policy text leaves a choice (the same in the design, the galois
+generator, the C++ model and the testbench, which checks every one of them; doc/units/ecc.rst
+gives the reasons):
 
 * ``o_err_pos`` holds the positions with a nonzero correction: located errors and erasure
   positions whose value is nonzero; an erased symbol that was right (value zero) is not set.
   ``o_err_num`` counts them. Both are zero for CLEAN and UE.
-* ``o_err_dev`` is checked only for CE with at least one located error (outside the marks).
-* ``o_mark_used`` is checked for every class but CLEAN; at automotive-x8 mark 1 is never used.
+* ``o_err_dev`` is checked for every CE: the device of the located errors, or, for an
+  erasure-only correction, the first applied mark whose device's symbols changed.
+* ``o_mark_used`` is checked for every class: zero for CLEAN (nothing is decoded), else the
+  applied marks. A mark is applied when valid and naming a device of the channel; at
+  automotive-x8 only mark 0; mark 1 is not applied when it names mark 0's device.
+* Without marks, nonzero syndromes with no located error are UE. The degree checks use the
+  degree of the errata locator (its highest nonzero coefficient), as the policy's text says.
 * Beyond the capacity the expected class and corrections are still the policy's decoding (the
   decoding is unique whenever 2e + f <= 8 has a solution), so the design must match them there
-  too; miscorrections there (a correction other than the injected pattern) are counted.
+  too; miscorrections there (a correction other than the injected pattern) are counted and
+  printed, and separately those with 8 erasures (two x4 marks or one x8 mark), where any
+  nonzero syndrome pattern is solved into the marked devices (silent wrong data, a limitation
+  of the code, doc/units/ecc.rst).
 
 Unit test ``dv/unit/ecc_dec`` (both configurations in one build, seeds in ``seeds``):
 
@@ -332,10 +344,16 @@ the outputs must hold while ``i_ready`` is low; ``TEST PASSED`` needs every vect
 
 Top-level ECC tests (scoreboard class prediction: at each AR the model decodes the burst the
 device model holds, with the announced read faults and marks; CLEAN and CE lines must be OKAY
-with correct data, POISON SLVERR, ADDR and UE under a persistent fault SLVERR):
+with correct data, POISON SLVERR, ADDR and UE under a persistent fault SLVERR). Every ECC test
+switches the error log's threshold marking off (ECC_CTRL.ce_threshold = 0), so the decoder's
+marks are exactly those the test writes to DEV_MARK and gives the model; with it on, the CE
+lines of ``rd_fault`` marked a device after 16 CEs, and at automotive-x8 the later four-pin
+fault in another device was then solved into the marked device (OKAY with wrong data, the
+8-erasure limitation), which the model without marks could not predict.
 
 * ``rd_fault``: one pin, two pins of one device, a whole device (x8: four pins of one device) on
-  read, persistent, under random reads: CE, OKAY with corrected data; a single-shot fault.
+  read, persistent, under random reads: CE, OKAY with the corrected data on every beat; then a
+  single-shot pin fault, for which no error response is accepted (one symbol: CE).
 * ``ecc_mark``: marks through DEV_MARK; x4: a marked device's whole-device fault plus a pin of
   another device, then two marked devices; x8: a marked whole device. CE, OKAY.
 * ``ecc_ca_rd``: a column pin flipped on one RD: ADDR, retried, OKAY with correct data; random
@@ -344,9 +362,15 @@ with correct data, POISON SLVERR, ADDR and UE under a persistent fault SLVERR):
   1 + retry_max reads; the stale intended line is a write escape (counted and printed); random
   1-pin and 2-pin WR errors under traffic.
 * ``ecc_poison``: partial writes to never-written lines (written poisoned): SLVERR after one DFI
-  read (no retry); rewritten lines answer OKAY.
+  read (no retry); rewritten lines answer OKAY (read after the rewrite has reached DRAM, since
+  the class is predicted from the DRAM contents and a read behind a queued write is forwarded).
 * ``ecc_mark_race``: DEV_MARK written 0..24 cycles after the read's RD command, on lines that
   are UE without the mark and CE with it: OKAY with correct data either way.
+
+DEV_MARK is the error log's register as ``rtl/scrub/ard_errlog_dev.sv`` implements it: a bitmap
+(bit d: device d), turned into the decoder's marks as the lowest set bit (mark 0) and the next
+one (mark 1); ``ecc_mark`` and ``ecc_mark_race`` write the whole bitmap each time (a write
+replaces the marks), never more bits than the configuration's marks.
 
 Tests that cannot pass until the decoder, the DEV_MARK register and POISON classification are
 built are listed in ``dv/tests/known_issues.txt`` with their reasons.

@@ -279,8 +279,66 @@ input stall cycles (one line per cycle); 200 slow-path lines without marks back 
 line per 4 cycles; isolated lines: latencies 0 / 6 / 7 / 8 as in the table above. The committed
 unit testbench of the decoder is written separately from the specification.
 
-Not yet built
-=============
+Committed unit test, run with ``python3 dv/run_tests.py --build build --jobs 3 --only
+unit.ecc_dec`` (seeds 1, 5, 29; 1,020 vectors at server-rdimm, 720 at automotive-x8, every one
+checked in the random phase and some again in the latency and throughput phases): all pass,
+0 mismatches in class, data, received address, positions, count, device, marks used,
+syndromes and order. Added cycles measured there (output transfer minus acceptance, one line in
+an empty decoder, ``i_ready`` high):
 
-* Nothing of the decoder's function; the marks are tied to "none" in the top level until the
-  error log drives them.
+===========================  ====================  ====================
+line                         server-rdimm          automotive-x8
+===========================  ====================  ====================
+clean                        0                     0
+erasures only                6                     6
+slow path, corrected         7 to 8 (mean 7.5)     8
+slow path, UE                7 to 8                8
+===========================  ====================  ====================
+
+Acceptance: erasure-only lines back to back one per cycle; slow-path lines back to back at most
+4 cycles apart (mean 3.2 at server-rdimm, where lines with one mark take 2, and 3.9 at
+automotive-x8). Up to 8 lines in flight.
+
+Decisions reconciled with the verification
+------------------------------------------
+
+The decoder and its testbench, galois generator and C++ model were written apart from the
+policy text. Where the text leaves a choice, the following holds in all four (the unit
+testbench checks each):
+
+* ``o_err_pos`` / ``o_err_num``: the positions with a nonzero correction (located errors and
+  erasure positions whose symbols changed); the interface's "corrected or located" is read as
+  "corrected with a nonzero value", since a located position with a zero value is UE.
+* ``o_err_dev`` for an erasure-only CE: the first applied mark whose device's symbols changed
+  (the error log counts no CE of a marked device, so this only names the device in the log).
+* ``o_mark_used`` is zero for a clean line: no erasure is applied when nothing is decoded.
+* A mark is applied when valid and naming a device of the channel (a larger index is ignored);
+  a second mark naming the first one's device is ignored; at automotive-x8 mark 1 is ignored
+  (one x8 mark is the 8 erasures the code has). The error log never produces these inputs.
+* The capacity and root-count checks use the locator's degree (highest nonzero coefficient),
+  the policy's wording; the C++ model compared the root count with the Berlekamp-Massey
+  register length before and now uses the degree as well. The two differ only beyond capacity.
+* Without marks, nonzero syndromes with nothing located are UE (the policy's CE needs a located
+  error or a mark).
+* At automotive-x8 a whole unmarked device (8 symbol errors) is beyond the capacity (e = 8 > 4),
+  so it is not corrected; ``rd_fault`` uses four pins of one x8 device instead.
+* Beyond capacity the testbench requires the policy's exact decoding of the received word (the
+  galois result classified by the policy), and counts the miscorrections.
+
+Limitation of the code: 8 erasures
+----------------------------------
+
+With f = 8 (two x4 marks, or the one x8 mark) there are no check symbols left to test: the
+erasure path solves any nonzero syndrome pattern into the marked devices' positions and reports
+CE. A read that returns another line (a column or row address error on the RD), a poisoned line,
+or any error in an unmarked device on such a channel is therefore answered OKAY with wrong data
+(silent data corruption). This is outside the policy's capacity (2e + f <= 8 with e = 0), but it
+is a real limitation: once a channel has its full set of marks, address folding no longer
+detects wrong-line reads there, and at automotive-x8 one marked device is enough. The unit
+testbench counts and prints these cases (``MISCORRECTIONS with 8 erasures``: all of its f = 8
+vectors with errors outside the marks and, at x8, all poisoned lines read with the mark, are
+miscorrected). At the top level the threshold marking of the error log (ECC_CTRL.ce_threshold,
+16 by default) reaches this state by itself: in ``rd_fault`` at automotive-x8, with threshold
+marking on, a device was marked after its CEs and a later four-pin fault in another device was
+answered OKAY with the wrong data; the ECC tests now switch threshold marking off (the marks
+are the test's), so this remains a documented limitation, not a tested pass.

@@ -174,13 +174,17 @@ valids and address-parity mismatches; forwarded lines with random timing. The be
 lines with its own LFSR RS encoder and checks every reorder-buffer write, RMW line, retry,
 retire, credit and valid-error event. All checks pass.
 
-Top level with the decoder (both configurations): rd_fault, smoke (seeds 1, 2), rand_mix
-(seeds 1, 7), wr_fault, reset, backpressure, par_err and, at server-rdimm, perf_idle_lat
-pass. In rd_fault at server-rdimm every injected data fault (a whole device, one pin, two pins
-of one device) is corrected: 519 faulted reads, no error response. At automotive-x8 the
-whole-device faults (8 symbols, no mark) exceed the 4-symbol capacity and are answered SLVERR
-after their retries (376 of 792 beats), the pin faults are corrected. The decoder's own scratch
-bench is described in doc/units/ecc.rst.
+Top level with the decoder and the error log's marks (both configurations), run with
+``python3 dv/run_tests.py --build build --jobs 3 --only rd_fault`` and ``--only ecc_``:
+rd_fault, ecc_mark, ecc_mark_race, ecc_ca_rd, ecc_ca_wr and ecc_poison pass (results and the
+figures of perf_idle_lat in doc/testplan.rst and doc/units/ecc.rst). In rd_fault every line
+with an injected data fault (one pin, two pins of one device, a whole x4 device, four pins of
+one x8 device) is predicted CE by the model and answered OKAY with its original data: 698 lines
+(1,396 beats) at server-rdimm, 353 lines at automotive-x8, no error response. The ECC tests
+switch the error log's threshold marking off: with it on, the CE lines of rd_fault marked a
+device at automotive-x8 after 16 CEs, and the later four-pin fault in another device was then
+solved into the marked device and answered OKAY with wrong data (the code's 8-erasure
+limitation, doc/units/ecc.rst). The decoder's own tests are described in doc/units/ecc.rst.
 
 Earlier, without the decoder: with the working tree of the whole team at the time of writing, the automotive-x8
 top-level tests smoke, regs, clocks, decerr, par_err, rd_fault and wr_fault passed; bursts,
@@ -192,5 +196,5 @@ run.
 Not yet built
 =============
 
-* The marks are tied to "none" in the top level until the error log drives ``dev_mark``;
-  ``dec_report`` and ``dec_data`` have no consumer yet (error log, scrub unit).
+* Nothing left of this unit: the error log drives ``i_dev_mark``; ``dec_report`` and
+  ``dec_data`` have their consumers (error log, scrub unit).
