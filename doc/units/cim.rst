@@ -332,3 +332,16 @@ phases end in SLVERR after their retries (the device model counts 464 RD command
 200 read lines): a weakness still to be analysed; the scoreboard accepts error responses while
 faults are planted. Not run: ``make elab``, the other top-level tests, automotive-x8 beyond
 ``cim_recovery``.
+
+Integration run with the read return path (missing-valid retry) and the unit bench: the unit
+bench (``unit.cim``, seeds 1..3 run) fails: the monitor flags commands that the bench's
+reference holds legal (PRE as tWR or tRAS, ACT as tRRD_S) and reports some planted violations
+under another rule; which side is wrong is not yet decided. At automotive-x8: ``wr_crc_err``
+passes; ``ca_err`` (1 and 2 pins) recovers every applied kind (1 pin: no escape, no damaged
+line; 2 pins: escapes counted, no OKAY read with wrong data) but fails because PREA, REF, MRS
+and ZQCS are not issued inside their windows; ``cim_block_dep`` fails on its phase-earlier
+injection, which leaves the ACT legal; ``alert_crc_retry`` ends in the watchdog. In
+``cim_recovery`` (both configurations) the SLVERR lines remain (server-rdimm: 286 of 396 read
+beats): the device model returns data for every RD (4 data phases per RD, 6 commands affected
+by the alert), so they are not reads the DRAM ignored; the lines fail their decode on all three
+reads while the injection registers are set; the cause is not yet found.
