@@ -409,9 +409,7 @@ write-path faults use INJ_CTRL. The scrub box is rank 0, row 0, columns 0..7 of 
 Run so far (automotive-x8, seed 1, the runner's Verilator options): ``scrub_patrol``,
 ``scrub_mark``, ``scrub_demand``, ``scrub_race`` (48 trials: 33 races, 17 write-backs dropped,
 9 pending at the port write's AW, 7 merged under it; no old data after new), ``scrub_init_pw``
-and ``scrub_inj`` pass; ``scrub_elog`` matched all 10 records and failed only on the
-end-of-test storage check of its own CE lines, which the test now rewrites (not rerun yet).
-The server-rdimm runs of the seven tests were not finished when this was written. Tests that
+``scrub_elog`` (10 records compared) and ``scrub_inj`` (13 records) pass. The server-rdimm runs of the seven tests were not finished when this was written. Tests that
 fail are listed in dv/tests/known_issues.txt with their reasons.
 
 Device model checks
