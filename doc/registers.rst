@@ -748,7 +748,6 @@ Fault collector, DFI sequencer and watchdogs
 Owned by ``ard_safety`` (0x800-0x81C, 0xA10-0xA2C, 0xB00-0xB0C) and ``ard_dfi_seq``
 (0xA00-0xA0C, 0xA30, 0xA80-0xAFC); behaviour in ``doc/units/safety.rst``. Limits use bits
 [23:0] (bits [31:24] read 0).
-=======
 pin (0: pattern bit *b* flips beat *b* of pin ``pin``), of a device (1: every pin of device
 ``device``), folded address (2: pattern XORed onto address byte ``pin[1:0]`` before the
 encoder), CA parity (3, command monitor), write CRC (4: pattern XORed onto the CRC of device
@@ -1123,7 +1122,6 @@ Error log (not yet built)
      - access
      - reset
      - fields
-=======
    * - 0x820
      - ELOG_FIRST_ADDR
      - RO
