@@ -33,9 +33,6 @@ Access rules
   unit's read multiplexer (the units' read data are ORed; each returns zero outside its own
   addresses) and leaves their writes to the unit, which decodes the write pulse. The register
   file checks at elaboration that no address is claimed twice.
-* Registers marked *not yet built* belong to units that are not yet in the design: they read
-  as the reset value given here and writes are accepted (RW, W1C, WO) or refused (RO) by the
-  rules above but have no effect.
 
 Reset values that differ between the configurations are given as *server-rdimm /
 automotive-x8*. The configuration registers reset to the project's default setting (the test
@@ -107,7 +104,7 @@ encoder, PORT_PAR AXI address or data parity error at a port, RD_VALID missing o
 status bit was set, ELOG a new error-log record, DEV_MARK a device marked failed, SCRUB_DONE a
 patrol-scrub pass completed, ECC_INIT_DONE the ECC initialization fill completed, INIT_DONE the
 DFI initialization list completed, ALERT an ALERT_n recovery completed, CIM a command-monitor
-violation. A unit that is not yet built never sets its bit.
+violation.
 
 Performance counters
 ====================
@@ -649,11 +646,21 @@ ECC, refresh, injection (ecc, refr, inject)
        a rising edge of enable before the first injection
 
 Injection kinds (INJ_CTRL[7:4]) are defined by the units that inject: write data symbol of a
-pin (0), of a device (1), folded address (2), CA parity (3), write CRC (4), write-buffer bit
-(5), port parity (6), monitor rule (7), timing-copy parity (8). The injection points are
-not yet built; the fields are stored and drive ``o_cfg``.
+pin (0: pattern bit *b* flips beat *b* of pin ``pin``), of a device (1: every pin of device
+``device``), folded address (2: pattern XORed onto address byte ``pin[1:0]`` before the
+encoder), CA parity (3, command monitor), write CRC (4: pattern XORed onto the CRC of device
+``device``), write-buffer bits (5: pattern XORed onto data byte ``pin`` of the row written, after
+its SEC-DED check bits: one bit set gives a corrected error, two a double error), W-channel
+parity at a port (6: the W beat is taken as having a parity error at port ``device``), monitor
+rule (7, command monitor), timing-copy parity (8, command monitor). For kinds 0, 1, 2, 4, 5
+and 6, after a rising edge of enable, ``INJ_SKIP`` eligible writes pass, then the next one is
+corrupted (with once) or every following one; with address match only writes to ``INJ_ADDR`` are
+eligible (kinds 0, 1, 2, 4). Kinds 3, 7 and 8 are the command monitor's: it selects the command
+with ``CIM_INJ_SEL`` and the pattern with ``CIM_INJ_XOR``, and a write to ``INJ_CTRL`` or
+``CIM_INJ_SEL`` restarts its count (see "Command monitor, ALERT_n and replay").
 
 Refresh and power manager (ard_refresh)
+=======================================
 
 Registers owned by ``ard_refresh`` (``rtl/refresh/ard_refresh_regs_pkg.sv``, see
 ``doc/units/refresh.rst``). Counters and states change on their own; every one resets to 0.
@@ -746,34 +753,11 @@ Fault collector, DFI sequencer and watchdogs
 =============================================
 
 Owned by ``ard_safety`` (0x800-0x81C, 0xA10-0xA2C, 0xB00-0xB0C) and ``ard_dfi_seq``
-(0xA00-0xA0C, 0xA30, 0xA80-0xAFC); behaviour in ``doc/units/safety.rst``. Limits use bits
-[23:0] (bits [31:24] read 0).
-pin (0: pattern bit *b* flips beat *b* of pin ``pin``), of a device (1: every pin of device
-``device``), folded address (2: pattern XORed onto address byte ``pin[1:0]`` before the
-encoder), CA parity (3, command monitor), write CRC (4: pattern XORed onto the CRC of device
-``device``), write-buffer bits (5: pattern XORed onto data byte ``pin`` of the row written, after
-its SEC-DED check bits: one bit set gives a corrected error, two a double error), W-channel
-parity at a port (6: the W beat is taken as having a parity error at port ``device``), monitor
-rule (7, command monitor), timing-copy parity (8, command monitor). After a rising edge of
-enable, ``INJ_SKIP`` eligible writes pass, then the next one is corrupted (with once) or every
-following one; with address match only writes to ``INJ_ADDR`` are eligible (kinds 0, 1, 2, 4).
-Kinds 3, 7 and 8 belong to the command monitor, not yet built.
+(0xA00-0xA0C, 0xA30, 0xA80-0xAFC); addresses in ``rtl/safety/ard_safety_regs_pkg.sv``,
+behaviour in ``doc/units/safety.rst``. Limits use bits [23:0] (bits [31:24] read 0).
 
-Error log, device marks and scrub
-=================================
-
-Owned by ``ard_errlog`` and ``ard_scrub`` (doc/units/scrub.rst). Record classes
-(ELOG_*_INFO[3:0], and the bit of ELOG_IRQ_STATUS / ELOG_IRQ_ENABLE): 1 CE, 2 ADDR, 3 POISON,
-4 UE (decoder), 5 write-buffer SEC-DED single, 6 write-buffer SEC-DED double, 7 parity at the
-encoder, 8 AXI parity at a port, 9 CA-parity ALERT_n, 10 write-CRC ALERT_n, 11 command-monitor
-violation, 12 device marked by its CE counter, 13 missing or extra read-data valid. Sources
-(ELOG_*_INFO[5:4]): 0 port read (port and reorder slot; the AXI ID is not carried to the
-decoder), 1 RMW read, 2 patrol-scrub read, 3 not a decoded line. Only classes 1..4 carry an
-address, syndromes and positions; class 12 carries the device; class 8 the port. Records read
-as 0 until written.
-
-Error log
----------
+Fault collector
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -826,8 +810,18 @@ Error log
      - [0] a fatal FAULT_STATUS holds queue issue (scheduler halt)
 
 Fault sources (bit *n* of FAULT_SRC_STATUS / FAULT_SRC_ENABLE, field *n* of ``fault_src_t``,
-reset severity): 0 ecc_ce (CE), 1 ecc_ue (UE), 2 ecc_addr (UE), 3 ecc_poison (UE), 4 wbuf_ce (CE), 5 wbuf_ue (UE), 6 enc_par (UE), 7 port_par (UE), 8 rd_valid (fatal), 9 dev_mark (CE), 10 scrub_ue (UE), 11 ca_alert (CE), 12 crc_alert (CE), 13 cim_viol (UE), 14 replay_gap (UE), 15 alert_limit (fatal), 16 alert_tmo (fatal), 17 tim_copy_par (fatal), 18 tmo_init (fatal), 19 tmo_ctrlupd (fatal), 20 tmo_phyupd (fatal), 21 tmo_lp (fatal), 22 tmo_quiesce (fatal), 23 wdog_port (fatal), 24 wdog_refresh (fatal), 25 wdog_progress (fatal). Sources 3 and 9-17, 21 and 22 come from units not yet built and
-never fire in this build.
+reset severity): 0 ecc_ce (CE), 1 ecc_ue (UE), 2 ecc_addr (UE), 3 ecc_poison (UE), 4 wbuf_ce
+(CE), 5 wbuf_ue (UE), 6 enc_par (UE), 7 port_par (UE), 8 rd_valid (fatal), 9 dev_mark (CE), 10
+scrub_ue (UE), 11 ca_alert (CE), 12 crc_alert (CE), 13 cim_viol (UE), 14 replay_gap (UE), 15
+alert_limit (fatal), 16 alert_tmo (fatal), 17 tim_copy_par (fatal), 18 tmo_init (fatal), 19
+tmo_ctrlupd (fatal), 20 tmo_phyupd (fatal), 21 tmo_lp (fatal), 22 tmo_quiesce (fatal), 23
+wdog_port (fatal), 24 wdog_refresh (fatal), 25 wdog_progress (fatal). Sources 0 to 3 and 8 come
+from the read return path, 4 to 6 from the write path, 7 from the ports, 9 from the error log,
+10 from the scrub unit, 11 to 17 from the command monitor, 21 and 22 from the refresh and power
+manager, the others from the safety supervisor.
+
+DFI sequencer, handshake timeouts and watchdogs
+-----------------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -842,22 +836,27 @@ never fire in this build.
      - INIT_CTRL
      - WO
      - 0x00000000
-     - [0] start: run the list from step 0 (a running list restarts at its next step boundary; a WAIT ends at once); [1] issue MRS_CMD
+     - [0] start: run the list from step 0 (a running list restarts at its next step boundary; a
+       WAIT ends at once); [1] issue MRS_CMD
    * - 0xA04
      - INIT_STATUS
      - RO
-     - see text
-     - [0] done, [1] busy, [2] skipped (ended by init_skip), [3] PHY handshake done, [7:4] step, [8] MRS busy, [9] MRS acknowledged, [10] PHY update acknowledged, [11] controller update, [12] RESET_n level, [19:16] CKE per rank
+     - 0x00000002
+     - [0] done, [1] busy, [2] skipped (ended by init_skip), [3] PHY handshake done, [7:4] step, [8]
+       MRS busy, [9] MRS acknowledged, [10] PHY update acknowledged, [11] controller update, [12]
+       RESET_n level, [19:16] CKE per rank
    * - 0xA08
      - MRS_CMD
      - RW
      - 0x00000000
-     - [17:0] op code (A17..A0; MR7: RDIMM control word DA12..DA0 in [12:0]), [20:18] mode register 0..7, [25:24] rank
+     - [17:0] op code (A17..A0; MR7: RDIMM control word DA12..DA0 in [12:0]), [20:18] mode register
+       0..7, [25:24] rank
    * - 0xA0C
      - UPD_CTRL
      - RW
      - 0x00000010
-     - [3:0] per PHY update type: precharge every rank before dfi_phyupd_ack; [4] controller update after each self-refresh exit
+     - [3:0] per PHY update type: precharge every rank before dfi_phyupd_ack; [4] controller update
+       after each self-refresh exit
    * - 0xA10
      - TMO_INIT
      - RW
@@ -867,7 +866,8 @@ never fire in this build.
      - TMO_CTRLUPD
      - RW
      - 0x00001000
-     - [23:0] cycles from dfi_ctrlupd_req to dfi_ctrlupd_ack; the request is withdrawn at the timeout
+     - [23:0] cycles from dfi_ctrlupd_req to dfi_ctrlupd_ack; the request is withdrawn at the
+       timeout
    * - 0xA18
      - TMO_PHYUPD
      - RW
@@ -877,7 +877,8 @@ never fire in this build.
      - TMO_LP
      - RW
      - 0x00000400
-     - [23:0] cycles for dfi_lp_ack (kept for the refresh and power manager)
+     - [23:0] stored and read back only: the refresh and power manager times dfi_lp_ack with
+       REF_LP[31:16]
    * - 0xA20
      - TMO_PHYUPD1
      - RW
@@ -907,7 +908,8 @@ never fire in this build.
      - WDOG_PORT
      - RW
      - 0x00100000
-     - [23:0] cycles an AXI transaction may be outstanding (0: off); reported between 1 and 1.125 times the limit
+     - [23:0] cycles an AXI transaction may be outstanding (0: off); reported between 1 and 1.125
+       times the limit
    * - 0xB04
      - WDOG_REFRESH
      - RW
@@ -922,12 +924,17 @@ never fire in this build.
      - WDOG_PORT_INFO
      - RO
      - 0x00000000
-     - first port watchdog report since FAULT_SRC_STATUS bit 23 was cleared: [15:0] AXI ID, [17:16] port, [18] write, [31] valid
+     - first port watchdog report since FAULT_SRC_STATUS bit 23 was cleared: [15:0] AXI ID, [17:16]
+       port, [18] write, [31] valid
 
-INIT_STATUS reads 0x0000001A while the default list waits in step 1 after reset (busy, PHY
-handshake done, step 1, RESET_n and CKE low).
+INIT_STATUS reads 0x00000002 after reset (busy, PHY initialization handshake not yet done) and
+0x0000001A while the default list waits in step 1 (busy, PHY handshake done, step 1, RESET_n and
+CKE low).
 
-Initialization list: 16 steps, step *n* at ``0xA80 + 8n`` (INIT_STEP_OP\ *n*: [3:0] operation,
+Initialization list
+-------------------
+
+16 steps, step *n* at ``0xA80 + 8n`` (INIT_STEP_OP\ *n*: [3:0] operation,
 [6:4] mode register (MRS), [11:8] rank mask (MRS, RCW, ZQCL, CKE; 0 = every populated rank),
 [12] WAIT counts nCK, reads bits [12:0]) and ``0xA84 + 8n`` (INIT_STEP_ARG\ *n*: [17:0] MRS op
 code, [12:0] RCW word, [23:0] wait, [0] of DFI_HS: wait for dfi_init_complete low first; reads
@@ -1106,12 +1113,21 @@ plan):
      - 0x00000000
      - training handoff: dfi_init_start until dfi_init_complete
 
-Registers of units not yet built
+Error log, device marks and scrub
+=================================
 
-These registers read as their reset value and ignore writes until their units are built.
+Owned by ``ard_errlog`` and ``ard_scrub`` (``rtl/scrub/ard_scrub_regs_pkg.sv``, see
+``doc/units/scrub.rst``). Record classes (ELOG_*_INFO[3:0], and the bit of ELOG_IRQ_STATUS /
+ELOG_IRQ_ENABLE): 1 CE, 2 ADDR, 3 POISON, 4 UE (decoder), 5 write-buffer SEC-DED single, 6
+write-buffer SEC-DED double, 7 parity at the encoder, 8 AXI parity at a port, 9 CA-parity
+ALERT_n, 10 write-CRC ALERT_n, 11 command-monitor violation, 12 device marked by its CE counter,
+13 missing or extra read-data valid. Sources (ELOG_*_INFO[5:4]): 0 port read (port and reorder
+slot; the AXI ID is not carried to the decoder), 1 RMW read, 2 patrol-scrub read, 3 not a
+decoded line. Only classes 1..4 carry an address, syndromes and positions; class 12 carries the
+device; class 8 the port. Records read as 0 until written.
 
-Error log (not yet built)
--------------------------
+Error log
+---------
 
 .. list-table::
    :header-rows: 1
@@ -1141,7 +1157,8 @@ Error log (not yet built)
      - ELOG_FIRST_INFO
      - RO
      - 0x00000000
-     - [3:0] class, [5:4] source, [7:6] port, [12:8] device, [13] device valid, [14] last decode of the read, [15] a mark was used, [22:16] lowest error code position, [27:24] retry, [31] valid
+     - [3:0] class, [5:4] source, [7:6] port, [12:8] device, [13] device valid, [14] last decode of
+       the read, [15] a mark was used, [22:16] lowest error code position, [27:24] retry, [31] valid
    * - 0x830
      - ELOG_LAST_ADDR
      - RO
@@ -1181,7 +1198,8 @@ Error log (not yet built)
      - ELOG_FIRST_POS0
      - RO
      - 0x00000000
-     - error code positions 31..0 (bit p: position p; CB0..CB7 at 0..7, DQi at 8+i, address symbols above the data)
+     - error code positions 31..0 (bit p: position p; CB0..CB7 at 0..7, DQi at 8+i, address symbols
+       above the data)
    * - 0x850
      - ELOG_FIRST_POS1
      - RO
@@ -1299,12 +1317,16 @@ Device CE counters and marks
      - DEV_MARK
      - RW
      - 0x00000000
-     - [17:0] marked (failed) devices, bit d: device d; software may set or clear marks; a write that would leave more marks than the configuration's (two at x4, one at x8) is refused and sets DEV_MARK_STATUS[16]
+     - [17:0] marked (failed) devices, bit d: device d; software may set or clear marks; a write
+       that would leave more marks than the configuration's (two at x4, one at x8) is refused and
+       sets DEV_MARK_STATUS[16]
    * - 0x8A4
      - DEV_MARK_STATUS
      - RO
      - 0x02000000 / 0x01000000
-     - [4:0] device of mark 0, [7] mark 0 valid, [12:8] device of mark 1, [15] mark 1 valid (x4 only), [16] last DEV_MARK write refused, [17] a threshold crossing found no free mark (both cleared by an accepted DEV_MARK write), [27:24] marks of the configuration
+     - [4:0] device of mark 0, [7] mark 0 valid, [12:8] device of mark 1, [15] mark 1 valid (x4
+       only), [16] last DEV_MARK write refused, [17] a threshold crossing found no free mark (both
+       cleared by an accepted DEV_MARK write), [27:24] marks of the configuration
 
 Scrub and ECC initialization
 ----------------------------
@@ -1322,7 +1344,9 @@ Scrub and ECC initialization
      - SCRUB_CTRL
      - RW
      - 0x00000000
-     - [0] patrol scrub on, [1] one pass only (the unit clears [0] at the end of the pass), [2] write UE lines back poisoned (else left as they are), [3] rate from SCRUB_PASS_TIME (else SCRUB_INTERVAL)
+     - [0] patrol scrub on, [1] one pass only (the unit clears [0] at the end of the pass), [2]
+       write UE lines back poisoned (else left as they are), [3] rate from SCRUB_PASS_TIME (else
+       SCRUB_INTERVAL)
    * - 0x944
      - SCRUB_INTERVAL
      - RW
@@ -1337,7 +1361,8 @@ Scrub and ECC initialization
      - SCRUB_START
      - RW
      - 0x00000000
-     - line address of the first corner of the range ([6:0] column, [24:7] row, [28:25] bank {BG, BA}; rank bits ignored)
+     - line address of the first corner of the range ([6:0] column, [24:7] row, [28:25] bank {BG,
+       BA}; rank bits ignored)
    * - 0x950
      - SCRUB_END
      - RW
@@ -1352,7 +1377,8 @@ Scrub and ECC initialization
      - SCRUB_INFO
      - RO
      - 0x00000000
-     - [0] patrol running, [1] pass end pending, [2] ECC initialization busy, [3] ECC initialization done (cleared by the next start), [4] patrol lines in flight, [5] write-back entries full
+     - [0] patrol running, [1] pass end pending, [2] ECC initialization busy, [3] ECC initialization
+       done (cleared by the next start), [4] patrol lines in flight, [5] write-back entries full
    * - 0x95C
      - SCRUB_CUR
      - RO
@@ -1377,43 +1403,17 @@ Scrub and ECC initialization
      - SCRUB_PASS_TIME
      - RW
      - 0x00000000
-     - [31:0] time of one pass in units of 65,536 cycles (with SCRUB_CTRL[3]; 0: no read); the unit spreads the lines of the range evenly over it, at most one read per two cycles
+     - [31:0] time of one pass in units of 65,536 cycles (with SCRUB_CTRL[3]; 0: no read); the unit
+       spreads the lines of the range evenly over it, at most one read per two cycles
    * - 0x970
      - SCRUB_DEMAND_CNT
      - RO
      - 0x00000000
-     - [15:0] demand-scrub write-backs scheduled, [31:16] skipped for want of a free entry (saturating)
-
-Registers of units not yet built
-================================
-
-These registers read as their reset value and ignore writes until their units are built.
-
-Fault collector (not yet built)
--------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0x800
-     - FAULT_STATUS
-     - W1C
-     - 0x00000000
-     - [0] CE, [1] UE, [2] fatal (W1C, sticky)
-   * - 0x804
-     - FAULT_ENABLE
-     - RW
-     - 0x00000007
-     - [0] CE, [1] UE, [2] fatal output enables
+     - [15:0] demand-scrub write-backs scheduled, [31:16] skipped for want of a free entry
+       (saturating)
 
 Command monitor, ALERT_n and replay
------------------------------------
+===================================
 
 Owned by ``ard_cim`` (``rtl/cim/ard_cim_regs_pkg.sv``; doc/units/cim.rst). Injection kinds
 of ``INJ_CTRL`` used by the monitor: CA parity (3), monitor rule (7), timing-copy parity (8).
@@ -1431,22 +1431,28 @@ of ``INJ_CTRL`` used by the monitor: CA parity (3), monitor rule (7), timing-cop
      - CIM_CTRL
      - RW
      - 0x00000001
-     - [0] checking on, [1] blocking on, [2] no recovery on ALERT_n (pulses counted only), [3] flag a PRE to an idle bank
+     - [0] checking on, [1] blocking on, [2] no recovery on ALERT_n (pulses counted only), [3] flag
+       a PRE to an idle bank
    * - 0x8C4
      - CIM_STATUS
      - W1C
      - 0x00000000
-     - [0] violation, [1] command blocked, [2] timing-copy parity error, [3] CA parity alert, [4] write-CRC alert, [5] replay gap, [6] alert limit reached, [7] ALERT_n timeout, [8] violation after the first (record kept), [9] injection applied
+     - [0] violation, [1] command blocked, [2] timing-copy parity error, [3] CA parity alert, [4]
+       write-CRC alert, [5] replay gap, [6] alert limit reached, [7] ALERT_n timeout, [8] violation
+       after the first (record kept), [9] injection applied
    * - 0x8C8
      - CIM_VIOL_INFO
      - RO
      - 0x00000000
-     - first violation while [0] of CIM_STATUS was clear: [3:0] command, [11:4] violated rule (doc/units/cim.rst), [13:12] rank, [19:16] bank {BG, BA}, [21:20] phase, [22] column slot, [23] blocked, [31] valid
+     - first violation while [0] of CIM_STATUS was clear: [3:0] command, [11:4] violated rule
+       (doc/units/cim.rst), [13:12] rank, [19:16] bank {BG, BA}, [21:20] phase, [22] column slot,
+       [23] blocked, [31] valid
    * - 0x8CC
      - CIM_VIOL_ADDR
      - RO
      - 0x00000000
-     - its address in line-address layout: the line of a column command, or rank, BG, BA and row of a row command
+     - its address in line-address layout: the line of a column command, or rank, BG, BA and row of
+       a row command
    * - 0x8D0
      - CIM_VIOL_COUNT
      - RO
@@ -1461,17 +1467,20 @@ of ``INJ_CTRL`` used by the monitor: CA parity (3), monitor rule (7), timing-cop
      - CIM_STATE
      - RO
      - 0x00000000
-     - [2:0] recovery state (0 idle, 1 drain, 2 wait for ALERT_n, 3 PREA, 4 replay, 5 done, 6 fatal), [12:8] history entries, [23:16] consecutive recoveries
+     - [2:0] recovery state (0 idle, 1 drain, 2 wait for ALERT_n, 3 PREA, 4 replay, 5 done, 6
+       fatal), [12:8] history entries, [23:16] consecutive recoveries
    * - 0x8DC
      - CIM_ALERT_WIN
      - RW
      - 0x000C100C
-     - [7:0] CA parity window, [15:8] write-CRC window (cycles before ALERT_n was seen), [23:16] ALERT_n pulse length (cycles) from which a pulse is CA parity
+     - [7:0] CA parity window, [15:8] write-CRC window (cycles before ALERT_n was seen), [23:16]
+       ALERT_n pulse length (cycles) from which a pulse is CA parity
    * - 0x8E0
      - CIM_INJ_SEL
      - RW
      - 0x00000000
-     - [3:0] command code injected, [11:4] n - 1 (the n-th command of that code), [14:12] field (0 BA, 1 BG, 2 rank, 3 row, 4 column, 5 command), [15] move the command earlier instead
+     - [3:0] command code injected, [11:4] n - 1 (the n-th command of that code), [14:12] field (0
+       BA, 1 BG, 2 rank, 3 row, 4 column, 5 command), [15] move the command earlier instead
    * - 0x8E4
      - CIM_INJ_XOR
      - RW
@@ -1523,225 +1532,18 @@ of ``INJ_CTRL`` used by the monitor: CA parity (3), monitor rule (7), timing-cop
      - 0x00001000
      - [15:0] cycles without recovery after which recoveries are no longer consecutive
 
-Scrub (not yet built)
----------------------
-DFI sequencer and handshake timeouts (not yet built)
-----------------------------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0x940
-     - SCRUB_CTRL
-     - RW
-     - 0x00000000
-     - [0] patrol scrub on, [1] demand-scrub write-back on
-   * - 0x944
-     - SCRUB_INTERVAL
-     - RW
-     - 0x00010000
-     - [31:0] cycles between patrol-scrub reads
-   * - 0x948
-     - SCRUB_STATUS
-     - RO
-     - 0x00000000
-     - [31:0] completed patrol passes
-   * - 0xA00
-     - INIT_CTRL
-     - RW
-     - 0x00000000
-     - [0] start the initialization list
-   * - 0xA04
-     - INIT_STATUS
-     - RO
-     - 0x00000000
-     - [0] done, [1] error, [7:4] step
-   * - 0xA10
-     - TMO_INIT
-     - RW
-     - 0x00100000
-     - [31:0] cycles from dfi_init_start to dfi_init_complete
-   * - 0xA14
-     - TMO_CTRLUPD
-     - RW
-     - 0x00001000
-     - [31:0] cycles for dfi_ctrlupd_ack
-   * - 0xA18
-     - TMO_PHYUPD
-     - RW
-     - 0x00001000
-     - [31:0] cycles from dfi_phyupd_req to its end
-   * - 0xA1C
-     - TMO_LP
-     - RW
-     - 0x00000400
-     - [31:0] cycles for dfi_lp_ack
-
-Initialization list: 16 steps, step *n* at ``0xA80 + 8n`` (INIT_STEP_OP\ *n*: [3:0] operation,
-[7:4] mode register for MRS) and ``0xA84 + 8n`` (INIT_STEP_ARG\ *n*: [17:0] MRS op code, or
-[23:0] wait in controller cycles), all RW. Operations: 0 END, 1 RESET_n low, 2 RESET_n high,
-3 CKE low, 4 CKE high, 5 MRS (tMRD and tMOD observed), 6 ZQCL (tZQinit = TIM_ZQCL observed),
-7 WAIT. Default list (DDR4 power-up, DDR4-3200 mode registers of the test plan):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0xA80
-     - INIT_STEP_OP0
-     - RW
-     - 0x00000001
-     - RESET_n low
-   * - 0xA84
-     - INIT_STEP_ARG0
-     - RW
-     - 0x00000000
-     - -
-   * - 0xA88
-     - INIT_STEP_OP1
-     - RW
-     - 0x00000007
-     - WAIT
-   * - 0xA8C
-     - INIT_STEP_ARG1
-     - RW
-     - 0x00013880
-     - 80,000 cycles (200 us)
-   * - 0xA90
-     - INIT_STEP_OP2
-     - RW
-     - 0x00000002
-     - RESET_n high
-   * - 0xA98
-     - INIT_STEP_OP3
-     - RW
-     - 0x00000007
-     - WAIT
-   * - 0xA9C
-     - INIT_STEP_ARG3
-     - RW
-     - 0x00030D40
-     - 200,000 cycles (500 us)
-   * - 0xAA0
-     - INIT_STEP_OP4
-     - RW
-     - 0x00000004
-     - CKE high
-   * - 0xAA8
-     - INIT_STEP_OP5
-     - RW
-     - 0x00000007
-     - WAIT
-   * - 0xAAC
-     - INIT_STEP_ARG5
-     - RW
-     - 0x00000090
-     - 144 cycles (tXPR = tRFC + 10 ns)
-   * - 0xAB0
-     - INIT_STEP_OP6
-     - RW
-     - 0x00000035
-     - MRS MR3
-   * - 0xAB8
-     - INIT_STEP_OP7
-     - RW
-     - 0x00000065
-     - MRS MR6
-   * - 0xABC
-     - INIT_STEP_ARG7
-     - RW
-     - 0x00000800
-     - tCCD_L = 8
-   * - 0xAC0
-     - INIT_STEP_OP8
-     - RW
-     - 0x00000055
-     - MRS MR5
-   * - 0xAC8
-     - INIT_STEP_OP9
-     - RW
-     - 0x00000045
-     - MRS MR4
-   * - 0xAD0
-     - INIT_STEP_OP10
-     - RW
-     - 0x00000025
-     - MRS MR2
-   * - 0xAD4
-     - INIT_STEP_ARG10
-     - RW
-     - 0x00000028
-     - CWL 16
-   * - 0xAD8
-     - INIT_STEP_OP11
-     - RW
-     - 0x00000015
-     - MRS MR1
-   * - 0xADC
-     - INIT_STEP_ARG11
-     - RW
-     - 0x00000001
-     - DLL enabled
-   * - 0xAE0
-     - INIT_STEP_OP12
-     - RW
-     - 0x00000005
-     - MRS MR0
-   * - 0xAE4
-     - INIT_STEP_ARG12
-     - RW
-     - 0x00000D50
-     - CL 22, WR 24, DLL reset, BL8
-   * - 0xAE8
-     - INIT_STEP_OP13
-     - RW
-     - 0x00000006
-     - ZQCL
-
-Steps not listed (OP14, OP15 and every ARG not listed) reset to 0 (END, or argument 0).
-
-Watchdogs (not yet built)
--------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 20 7 22 43
-
-   * - offset
-     - name
-     - access
-     - reset
-     - fields
-   * - 0xB00
-     - WDOG_PORT
-     - RW
-     - 0x00100000
-     - [31:0] cycles a port transaction may be outstanding
-   * - 0xB04
-     - WDOG_REFRESH
-     - RW
-     - 0x00008000
-     - [31:0] cycles beyond the postponement limit without a REF
-   * - 0xB08
-     - WDOG_PROGRESS
-     - RW
-     - 0x00100000
-     - [31:0] cycles without any command while requests wait
-
 What was run
 ============
 
 The reset values on this page are printed from the register-map package by a scratch program
 (both configurations) and checked through APB reads by the scratch register testbench described
 in ``doc/units/regs.rst``.
+
+The offsets, access types and reset values of every mapped address from 0x040 on were compared
+with the register packages (``reg_access``, ``cfg_read`` of ``csr_cfg_default`` for the
+configuration registers, ``<unit>_reg_reset`` for the unit registers) by a scratch Verilator
+program, for both configurations: they agree, except for two status registers whose reset value
+comes from the unit's read multiplexer while the package's reset function gives 0: INIT_STATUS
+(busy until the list is done) and DEV_MARK_STATUS (the number of marks of the configuration in
+[27:24]). Those two values are read from the RTL, not simulated. The page builds with docutils
+without warnings.
