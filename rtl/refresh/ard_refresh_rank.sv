@@ -332,9 +332,11 @@ module ard_refresh_rank
   // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
-  // The request is held until its acknowledge and dropped in the cycle after.
+  // A taken request (i_hold) is held until its acknowledge and dropped in the cycle after; before
+  // it is taken it follows its condition (see the header).
   a_req_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_req && !i_ack) |=> (o_req && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_req && i_hold && !i_ack) |=> (o_req && $stable(
       o_cmd
   )));
   a_req_gap :
