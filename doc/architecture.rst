@@ -95,8 +95,7 @@ in; a read that reconstructs exactly the complemented address reports POISON.
 
 Decode tiers: (1) syndromes with the expected address folded in, in the capture stage beside
 the data move (a clean line adds no cycle); (2) erasure path for a marked device; (3) slow path
-(key equation, Chien search, Forney). Tiers 2 and 3 are not yet built: until they are, a line
-with nonzero syndromes is answered SLVERR (never OKAY) and counted as uncorrectable.
+(key equation, Chien search, Forney), both in ``ard_ecc_dec`` (doc/units/ecc.rst).
 
 Request flow and ordering
 =========================

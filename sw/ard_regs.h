@@ -4,7 +4,7 @@
  *
  * Access rules: word-aligned accesses only; a write to a read-only register, a write with
  * PPROT[0] = 0 (unprivileged) and any access to an unmapped offset return PSLVERR and have no
- * effect. Registers of units not yet built read as their reset value and ignore writes.
+ * effect. Registers owned by a unit are read from and written to that unit.
  */
 #ifndef ARD_REGS_H
 #define ARD_REGS_H
@@ -302,7 +302,7 @@
 #define ARD_INJ_KIND_MONITOR_RULE       7u
 #define ARD_INJ_KIND_TIMING_COPY_PAR    8u
 
-/* ---- Registers of units not yet built (read their reset value, ignore writes) ---- */
+/* ---- Unit-owned registers (fault collector, error log, monitor, scrub, sequencer) ---- */
 
 /* Fault collector */
 #define ARD_REG_FAULT_STATUS            0x800u /* W1C */

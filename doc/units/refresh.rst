@@ -170,7 +170,7 @@ Quiesce
    self-refresh, the ports reopen, the ack falls when every port has resumed.
 
 Not reaching the ack within REF_QUIESCE_TMO cycles sets REF_FAULT[1] and pulses
-``refresh_fault_tmo_quiesce`` once; the sequence keeps waiting. Scrub reads (not yet built)
+``refresh_fault_tmo_quiesce`` once; the sequence keeps waiting. Scrub reads
 must also stop while the ports are gated.
 
 Registers

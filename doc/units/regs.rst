@@ -49,7 +49,7 @@ Controller domain (``ard_regfile``):
 2. Access: an accepted write updates its register (the configuration struct through
    ``cfg_write``: one case over the address, each field merged under the byte strobes); the
    read data is selected from the registered state (``cfg_read``, constants, interrupt
-   registers, counter snapshot, reset values of registers of units not yet built). The
+   registers, counter snapshot, or the unit-owned registers' read bus). The
    response (read data, or 0 for a write or an error, and the error flag), the write stream
    and the command pulses (counter clear and snapshot) are registered.
 
@@ -93,16 +93,13 @@ Decisions where the specification was silent
   read 0.
 * The counters are read only through the snapshot, so that a read never sees a counter set
   that mixes two cycles; PERF_SNAP must be written before the first read.
-* Registers of units not yet built accept writes that the rules allow without effect, so that
-  drivers written for the full design run unchanged.
+* Unit-owned registers are read through the read bus (``o_ureg_addr`` / ``i_ureg_rdata``, the
+  OR of the units' read multiplexers) and written by their units from the write stream.
 * IRQ_TEST (write only) lets software test the interrupt path.
 
-Not yet built
-=============
+Limitations
+===========
 
-* The registers of the fault collector, error log, device CE counters and marks, command
-  monitor, ALERT_n and replay counters, scrub, DFI sequencer (initialization list, handshake
-  timeouts) and watchdogs read their reset value; their units are not yet built.
 * No parity or ECC on the configuration flops; the command monitor keeps its own
   parity-protected copy from the write stream.
 

@@ -154,12 +154,12 @@ package ard_csr_pkg;
   localparam logic [3:0] INJ_PIN = 4'd0;  // write data symbol of one pin
   localparam logic [3:0] INJ_DEVICE = 4'd1;  // write data symbols of one device
   localparam logic [3:0] INJ_ADDR = 4'd2;  // folded address byte
-  localparam logic [3:0] INJ_CA_PARITY = 4'd3;  // CA parity (command monitor, not yet built)
+  localparam logic [3:0] INJ_CA_PARITY = 4'd3;  // CA parity (command monitor)
   localparam logic [3:0] INJ_CRC = 4'd4;  // write CRC of one device
   localparam logic [3:0] INJ_WBUF = 4'd5;  // write-buffer bits
   localparam logic [3:0] INJ_PORT_PARITY = 4'd6;  // W-channel parity at port `device`
-  localparam logic [3:0] INJ_MON_RULE = 4'd7;  // monitor rule (not yet built)
-  localparam logic [3:0] INJ_TIMING_PARITY = 4'd8;  // timing-copy parity (not yet built)
+  localparam logic [3:0] INJ_MON_RULE = 4'd7;  // monitor rule (command monitor)
+  localparam logic [3:0] INJ_TIMING_PARITY = 4'd8;  // timing-copy parity (command monitor)
 
   // Diagnostic error injection (write path, port, monitor).
   typedef struct packed {
