@@ -133,7 +133,9 @@ make synth            # release check: unit-by-unit synthesis and timing on ASAP
 
 The test command is `make lint test elab` (with `PYTHON` pointing at a Python that has
 galois; `.ci/run` sets it). Tests listed in `dv/tests/known_issues.txt` run and are reported;
-only an unexpected result fails the run.
+only an unexpected result fails the run. On an 8-core machine `bash .ci/run` took 33 minutes
+from a clean clone (109 tests: 92 passed, 17 known failures), of which 15 minutes are the
+server-rdimm `alert_crc_retry` run that hangs until the runner's wall-clock limit.
 
 ## Measured results
 
