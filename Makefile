@@ -164,12 +164,14 @@ mutants:
 # scrub unit), a repeated unit once; the channel module itself is wiring only and too large to
 # synthesize flat. Units inside another (ard_port_wdog in ard_port, ard_ecc_syn and ard_ecc_dec
 # in ard_rdret, ard_ecc_enc in ard_wrpath) are synthesized and timed as part of it; the reset
-# synchronizers (common cells of the top level) only in the top-level run. ard_port_regs (the
+# synchronizers (common cells of the top level) only in the top-level run. SYNTH_JOBS units are
+# synthesized side by side (each unit's console output is printed when it ends). ard_port_regs (the
 # secure-region and exclusive-access registers of the top level) is not in the list.
 SYNTH_UNITS := ard_regs ard_port ard_arb ard_rdq ard_wrq ard_refresh ard_sched ard_timing \
                ard_cim ard_dfi_cmd ard_wrpath ard_rdret ard_errlog ard_scrub ard_dfi_seq \
                ard_safety
 SYNTH_TIMEOUT ?= 3600
+SYNTH_JOBS ?= 1
 SYNTH_RESULTS := build/synth/worktree/server_rdimm
 
 # server-rdimm, unit by unit (the whole configuration is past 700,000 cells), the working tree,
@@ -177,10 +179,11 @@ SYNTH_RESULTS := build/synth/worktree/server_rdimm
 # synthesis does not complete within SYNTH_TIMEOUT seconds or that has a negative setup or hold
 # slack; ends with a table of unit, cells, worst setup and hold slack (ps) and status.
 synth:
-	@fail=0; for u in $(SYNTH_UNITS); do echo "synth: $$u server_rdimm"; \
-	  ARD_SNAPSHOT=. ARD_MAKE_ARGS= ARD_TIMEOUT=$(SYNTH_TIMEOUT) \
-	    syn/run_unit.sh $$u server_rdimm || fail=1; \
-	done; \
+	@mkdir -p $(SYNTH_RESULTS); fail=0; printf '%s\n' $(SYNTH_UNITS) | \
+	  xargs -P $(SYNTH_JOBS) -I{} sh -c 'echo "synth: {} server_rdimm"; \
+	    ARD_SNAPSHOT=. ARD_MAKE_ARGS= ARD_TIMEOUT=$(SYNTH_TIMEOUT) \
+	      syn/run_unit.sh {} server_rdimm > $(SYNTH_RESULTS)/{}.out 2>&1; \
+	    rc=$$?; cat $(SYNTH_RESULTS)/{}.out; exit $$rc' || fail=1; \
 	printf '\n%-12s %9s %10s %10s  %s\n' unit cells setup hold status; \
 	for u in $(SYNTH_UNITS); do f=$(SYNTH_RESULTS)/$$u/summary.txt; \
 	  if [ -f $$f ]; then read -r n c s h st < $$f; else c=- s=- h=- st=not-complete; fi; \
