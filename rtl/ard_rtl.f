@@ -120,12 +120,12 @@ rtl/scrub/ard_scrub_rate.sv
 rtl/scrub/ard_scrub.sv
 rtl/top/ard_channel.sv
 rtl/top/ard_ddrc.sv
+rtl/pkg/ard_ddr5_cmd_pkg.sv
 rtl/pkg/ard_ddr5_pkg.sv
 rtl/port/ard_port_amap_ddr5.sv
 rtl/ecc/ard_ecc_enc_ddr5.sv
 rtl/ecc/ard_ecc_syn_ddr5.sv
 rtl/ecc/ard_ecc_dec_ddr5.sv
-rtl/pkg/ard_ddr5_cmd_pkg.sv
 rtl/pkg/ard_ddr5_tim_pkg.sv
 rtl/timing/ard_timing_ddr5_pkg.sv
 rtl/timing/ard_timing_ddr5_cfg.sv

@@ -70,7 +70,8 @@ way: a selector per line-address bit and XOR hashing of the bank fields with the
 register fields are the struct ``ddr5_amap_cfg_t`` of ``ard_ddr5_pkg``, with the reset value
 ``ddr5_amap_default``:
 
-==================  ======  =========================================================field               width   meaning (reset value)
+==================  ======  ================================================================
+field               width   meaning (reset value)
 ==================  ======  ================================================================
 ``sel[i]``          30 x 6  line-address bit *i* (0 to 29: column, row, bank, bank group, rank)
                             takes AXI address bit ``sel[i]`` of the line's base address; the
@@ -141,8 +142,91 @@ Verification
 
 The DFI agent's DDR5 RDIMM device model (``ard_ddr5_model``, one per subchannel, and the RDIMM
 class holding both) and its unit bench ``unit.ddr5_model``: ``doc/units/ddr5_model.rst``.
-=======
-The stages between the codec cells and the DFI data of one subchannel (write data packed over
-two controller cycles per burst, read capture over two, the decoder after the capture) are
-``ard_wrpath_wdata_ddr5``, ``ard_rdret_cap_ddr5`` and ``ard_rdret_dec_ddr5``
-(``doc/units/dpath_ddr5.rst``).
+
+Controller line address and commands at server-ddr5
+---------------------------------------------------
+
+The units that serve both protocols (ports after the map, arbiter, queues, scheduler, write
+buffer, reorder buffers, read return path, error log) carry a line of server-ddr5 as the
+controller line address, ``line_addr_t`` of ``ard_pkg`` with a DDR5 reading of its 32 bits:
+
+==========  ==================================================================================
+bits        field
+==========  ==================================================================================
+[31]        subchannel (``CH_SEL_BIT``; the reserved bit, always 0, in the DDR4 configurations)
+[30:25]     global bank index {rank, bg[2:0], ba[1:0]} (``gbank_of``)
+[24]        0
+[23:7]      row R16..R0
+[6:0]       column C10..C4
+==========  ==================================================================================
+
+The port converts the mapped line (``ddr5_line_addr_t``, the fold layout above) with
+``d5_ctrl_addr`` of ``ard_ddr5_pkg``; the DDR5 codec stages convert back with
+``d5_fold_addr`` (and set the half index). With this reading ``gbank_of``, the row and the
+column of a DDR5 line are where a DDR4 unit reads them, and the 6-bit global bank index keeps
+its width. The rank and bg fields of ``line_addr_t`` are then bits of the global bank index: a
+unit that serves both protocols takes the rank and the bank-group index of a bank from
+``gb_rank(CFG, gb)`` and ``gb_group(gb)`` (``ard_pkg``), never from those fields. The arbiter
+routes a line to channel ``addr[CH_SEL_BIT]`` and its CAM compares the other 31 bits with a
+channel match.
+
+The configuration is one ``cfg_t``: ``CFG_SERVER_DDR5_CTRL`` of ``ard_ddr5_pkg``
+(``ddr5_shared_cfg(CFG_SERVER_DDR5)``), made by ``with_ddr5_cfg`` of ``ard_pkg``: ``PROTO`` =
+``PROTO_DDR5``, ``NUM_BG`` 8, ``BANKS_PER_RANK`` 32, ``GB_RANK_LSB`` 5, ``BURST_CYCLES`` 2, the
+64-byte line (``LINE_BYTES``, ``LINE_W``), and the pin, device, DFI data and code fields of one
+subchannel and one codeword (``NUM_DQ`` 32, ``NUM_PINS`` 40, ``NUM_DEV`` 10, ``DFI_DATA_W``
+320, ``CODE_N`` 44); ``NUM_CH`` 2. The DDR4 configurations have ``PROTO_DDR4``, ``NUM_BG`` 4,
+``BANKS_PER_RANK`` 16, ``GB_RANK_LSB`` 4, ``BURST_CYCLES`` 1. The DDR5 units of a channel take
+``ddr5_cfg_of(CFG)``.
+
+Inside a DDR5 channel the scheduler, the refresh manager, the DFI sequencer's maintenance
+requests and the alert recovery speak the controller's ``row_cmd_t`` and ``col_cmd_t``. A
+command names its bank by the global bank index across the fields {rank, bg, ba}; a rank
+command (REF, PREA, MRS) names bank 0 of its rank (``rank_gb``). ``d5_row_of`` and
+``d5_col_of`` (``ard_ddr5_pkg``) give the DDR5 form for the DDR5 timing engine, the monitor's
+DDR5 rules and the DDR5 DFI command stage: ACT, PRE to PREpb, PREA to PREab, REF to REFab,
+MRS to MRW (row[7:0] OP, row[15:8] MRA, row[16] CW), RD, RDA, WR, WRA. ZQCS, ZQCL, PDE, PDX,
+SRE and SRX have no DDR5 form in this release (they become deselects); a DDR5 channel does not
+issue them (the refresh manager's ZQ, power-down and self-refresh are off at DDR5, see the
+known issues).
+
+Top level of server-ddr5
+------------------------
+
+``ard_ddrc_server_ddr5`` (``rtl/top``, file list ``rtl/ard_server_ddr5.f``) fixes
+``CFG_SERVER_DDR5_CTRL``. Its AXI, APB, clock, reset, quiesce, interrupt and fault ports are
+those of ``ard_ddrc_server_rdimm``. Its DFI has one interface per subchannel *c* (index
+``[c]``, outermost), and one initialization handshake and one RESET_n for the RDIMM:
+
+==========================  =========================================  ==========================
+port                        width                                      meaning
+==========================  =========================================  ==========================
+``o_dfi_address``           [NUM_CH][4][14]                            CA word per phase
+``o_dfi_cs_n``              [NUM_CH][4][NUM_RANKS]                     chip selects per phase
+``o_dfi_parity_in``         [NUM_CH][4]                                CA parity per phase
+``o_dfi_reset_n``           [4]                                        RESET_n per phase
+``i_dfi_alert_n``           [NUM_CH][4]                                ALERT_n per phase
+``o_dfi_wrdata``            [NUM_CH][320]                              8 beats x 40 pins
+``o_dfi_wrdata_en``         [NUM_CH][4]                                write data enable
+``o_dfi_wrdata_cs_n``       [NUM_CH][4][NUM_RANKS]                     write data rank
+``o_dfi_rddata_en``         [NUM_CH][4]                                read data enable
+``o_dfi_rddata_cs_n``       [NUM_CH][4][NUM_RANKS]                     read data rank
+``i_dfi_rddata``            [NUM_CH][320]                              8 beats x 40 pins
+``i_dfi_rddata_valid``      [NUM_CH][4]                                read data valid
+``o_dfi_init_start``,       1, 1                                       initialization (one)
+``i_dfi_init_complete``
+``o_dfi_ctrlupd_req``,      [NUM_CH] each                              controller update
+``i_dfi_ctrlupd_ack``
+``i_dfi_phyupd_req``,       [NUM_CH], [NUM_CH][2], [NUM_CH]            PHY update
+``i_dfi_phyupd_type``,
+``o_dfi_phyupd_ack``
+``o_dfi_lp_ctrl_req``,      [NUM_CH], [NUM_CH], [NUM_CH][4], [NUM_CH]  low-power handshake
+``o_dfi_lp_data_req``,
+``o_dfi_lp_wakeup``,
+``i_dfi_lp_ack``
+``o_dfi_dram_clk_disable``  [NUM_CH]                                   DRAM clock stop
+==========================  =========================================  ==========================
+
+The data bits follow ``ard_dfi5_if``: bit (2p + b) * 40 + pin is beat 2p + b of pin ``pin``
+(DQ0..DQ31, then CB0..CB7) on phase p; a line's beats 0-7 are in the first controller cycle
+of its burst and beats 8-15 in the second.

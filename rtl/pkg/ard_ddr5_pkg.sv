@@ -10,6 +10,7 @@
 package ard_ddr5_pkg;
   import ard_pkg::*;
   import ard_ecc_pkg::*;
+  import ard_ddr5_cmd_pkg::*;
 
   // ---------------------------------------------------------------------------------------------
   // Configuration
@@ -119,31 +120,53 @@ package ard_ddr5_pkg;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // The cfg_t of the shared units at server-ddr5 (ports, arbiter, registers): a 64-byte line
-  // (NUM_DQ 64 gives LINE_BYTES 64), the ranks and queue depths of one subchannel, the port
-  // figures, and one channel per subchannel. Only the line, port, queue and channel fields
-  // describe the shared units; the data-pin and device fields are not used by them.
   // verilator lint_off UNUSEDSIGNAL
-  // (the shared units' view reads only the port, rank, queue and subchannel fields)
+  // (the two conversions read the primary fields of the configuration they convert)
+  // The cfg_t of server-ddr5's top level, channel modules and shared units (ard_pkg,
+  // with_ddr5_cfg): a 64-byte line, the ranks and queue depths of one subchannel, the port
+  // figures, the pin, device and DFI data fields of one subchannel, the DDR5 bank organization
+  // and one channel per subchannel. The DDR5 units of a channel take ddr5_cfg_t (ddr5_cfg_of).
   function automatic cfg_t ddr5_shared_cfg(input ddr5_cfg_t cfg);
     return with_ch_cfg(
-        with_port_cfg(
-            make_cfg(
-                cfg.NUM_PORTS,
-                cfg.AXI_DATA_W,
-                cfg.LINE_BYTES,
-                cfg.DEV_W,
-                cfg.NUM_RANKS,
-                cfg.RDQ_DEPTH,
-                cfg.WRQ_DEPTH,
-                cfg.MAX_RD_TXN,
-                cfg.MAX_WR_TXN,
-                64
-            ),
-            16,
-            8
+        with_ddr5_cfg(
+            with_port_cfg(
+                make_cfg(
+                    cfg.NUM_PORTS,
+                    cfg.AXI_DATA_W,
+                    cfg.LINE_BYTES,
+                    cfg.DEV_W,
+                    cfg.NUM_RANKS,
+                    cfg.RDQ_DEPTH,
+                    cfg.WRQ_DEPTH,
+                    cfg.MAX_RD_TXN,
+                    cfg.MAX_WR_TXN,
+                    64
+                ),
+                16,
+                8
+            )
         ),
         cfg.NUM_SUBCH
+    );
+  endfunction
+
+  // The ddr5_cfg_t of the DDR5 units of a channel, from the cfg_t of a DDR5 configuration.
+  function automatic ddr5_cfg_t ddr5_cfg_of(input cfg_t cfg);
+    return make_ddr5_cfg(
+        cfg.NUM_PORTS,
+        cfg.AXI_DATA_W,
+        cfg.NUM_CH,
+        cfg.NUM_DQ,
+        NUM_CB,
+        cfg.DEV_W,
+        cfg.NUM_RANKS,
+        cfg.NUM_BG,
+        cfg.BANKS_PER_RANK / cfg.NUM_BG,
+        DDR5_BURST_BEATS,
+        cfg.RDQ_DEPTH,
+        cfg.WRQ_DEPTH,
+        cfg.MAX_RD_TXN,
+        cfg.MAX_WR_TXN
     );
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -312,6 +335,105 @@ package ard_ddr5_pkg;
     c.win_limit = DDR5_AMAP_WIN_W'((64'd1 << (bit_pos - 20)) - 1);
     return c;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // server-ddr5 as one cfg_t: the parameter of ard_ddrc_server_ddr5, ard_ddrc and ard_channel.
+  localparam cfg_t CFG_SERVER_DDR5_CTRL = ddr5_shared_cfg(CFG_SERVER_DDR5);
+
+  // ---------------------------------------------------------------------------------------------
+  // Controller line address of server-ddr5 and its conversions
+  // ---------------------------------------------------------------------------------------------
+  // The ports convert the mapped DDR5 line address (ddr5_line_addr_t, the fold layout) into the
+  // controller line address that the arbiter, the queues, the scheduler, the buffers and the
+  // error log carry (line_addr_t of ard_pkg, 32 bits):
+  //   [31] subchannel (CH_SEL_BIT), [30:25] global bank index {rank, bg[2:0], ba[1:0]},
+  //   [24] 0, [23:7] row R16..R0, [6:0] column C10..C4.
+  // So gbank_of, the row and the column of line_addr_t read a DDR5 line as they read a DDR4
+  // one; the rank and bg fields of line_addr_t are then bits of the global bank index (use
+  // gb_rank and gb_group of ard_pkg). The codec stages convert back (d5_fold_addr).
+  // verilator lint_off UNUSEDSIGNAL
+  // (the half index is not part of a controller line address)
+  function automatic line_addr_t d5_ctrl_addr(input ddr5_line_addr_t a);
+    return {a.subch, a.rank, a.bg, a.ba, 1'b0, a.row, a.col};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+  // The fold layout of a controller line address, with codeword index half (0 for the line).
+  function automatic ddr5_line_addr_t d5_fold_addr(input line_addr_t c, input logic half);
+    logic [LINE_ADDR_W-1:0] b;
+    ddr5_line_addr_t a;
+    b       = c;
+    a.half  = half;
+    a.subch = b[CH_SEL_BIT];
+    a.rank  = b[30];
+    a.bg    = b[29:27];
+    a.ba    = b[26:25];
+    a.row   = b[23:7];
+    a.col   = b[6:0];
+    return a;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Controller commands of a DDR5 channel and their DDR5 form
+  // ---------------------------------------------------------------------------------------------
+  // Inside a server-ddr5 channel the scheduler, the refresh manager, the DFI sequencer and the
+  // recovery speak the controller's row_cmd_t and col_cmd_t (ard_pkg). At DDR5 a command names
+  // its bank by the global bank index held across the fields {rank, bg, ba} (6 bits: rank in
+  // the top bit, then bg[2:0], ba[1:0]); a rank command (REF, PREA, MRS) names bank 0 of its
+  // rank (rank_gb). Kinds: ACT -> ACT, PRE -> PREpb, PREA -> PREab, REF -> REFab, MRS -> MRW
+  // (row[7:0] OP, row[15:8] MRA, row[16] CW, as d5_row_cmd_t carries them), RD/RDA/WR/WRA ->
+  // the same; every other kind (ZQCS, ZQCL, PDE, PDX, SRE, SRX) has no DDR5 form in this
+  // release and becomes an invalid (deselect) command: a DDR5 channel never issues them.
+  // verilator lint_off UNUSEDSIGNAL
+  // (a command conversion reads the fields that the DDR5 form carries: a column command's
+  // queue index is not sent)
+  function automatic d5_row_cmd_t d5_row_of(input row_cmd_t c);
+    d5_row_cmd_t d;
+    logic [GBANK_W-1:0] gb;
+    gb      = {c.rank, c.bg, c.ba};
+    d       = '0;
+    d.phase = c.phase;
+    d.rank  = D5_RANK_W'(gb[5]);
+    d.bg    = gb[4:2];
+    d.ba    = gb[1:0];
+    d.row   = D5_ROW_W'(c.row);
+    d.valid = c.valid;
+    unique case (c.cmd)
+      CMD_ACT:  d.cmd = D5_ACT;
+      CMD_PRE:  d.cmd = D5_PREPB;
+      CMD_PREA: d.cmd = D5_PREAB;
+      CMD_REF:  d.cmd = D5_REFAB;
+      CMD_MRS:  d.cmd = D5_MRW;
+      default: begin
+        d.cmd   = D5_NOP;
+        d.valid = 1'b0;
+      end
+    endcase
+    return d;
+  endfunction
+  function automatic d5_col_cmd_t d5_col_of(input col_cmd_t c);
+    d5_col_cmd_t d;
+    logic [GBANK_W-1:0] gb;
+    gb      = gbank_of(c.addr);
+    d       = '0;
+    d.phase = c.phase;
+    d.rank  = D5_RANK_W'(gb[5]);
+    d.bg    = gb[4:2];
+    d.ba    = gb[1:0];
+    d.col   = c.addr.col;
+    d.valid = c.valid;
+    unique case (c.cmd)
+      CMD_RD:  d.cmd = D5_RD;
+      CMD_RDA: d.cmd = D5_RDA;
+      CMD_WR:  d.cmd = D5_WR;
+      CMD_WRA: d.cmd = D5_WRA;
+      default: begin
+        d.cmd   = D5_NOP;
+        d.valid = 1'b0;
+      end
+    endcase
+    return d;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // Subchannel (channel index of the shared units) of a DDR5 line address.

@@ -26,6 +26,13 @@ package ard_pkg;
   localparam int unsigned MAX_EXCL_ENTRIES = 32;  // exclusive-monitor entries
   localparam int unsigned MAX_SEC_REGIONS = 8;  // secure regions (register map room)
 
+  // DRAM protocol of a configuration (cfg_t.PROTO).
+  localparam int unsigned PROTO_DDR4 = 0;
+  localparam int unsigned PROTO_DDR5 = 1;
+  // Channel-select bit of the controller line address: the subchannel of a server-ddr5 line
+  // (always 0 in the DDR4 configurations, where the bit is the reserved bit of the layout).
+  localparam int unsigned CH_SEL_BIT = 31;
+
   // Line address: the DRAM coordinates of one BL8 burst, as sent on the CA pins.
   localparam int unsigned LINE_ADDR_W = 32;
   localparam int unsigned LINE_ADDR_PAR_W = LINE_ADDR_W / 8;  // one even-parity bit per byte
@@ -107,6 +114,12 @@ package ard_pkg;
     int unsigned SEC_REGIONS;   // secure regions of the port filters
     // primary, set to 1 by make_cfg
     int unsigned NUM_CH;        // channels: one back end (ard_channel) each
+    // protocol and bank organization, set by make_cfg (DDR4) or with_ddr5_cfg (DDR5)
+    int unsigned PROTO;         // PROTO_DDR4 or PROTO_DDR5
+    int unsigned NUM_BG;        // bank groups of one rank (4 DDR4, 8 DDR5)
+    int unsigned BANKS_PER_RANK;// banks of one rank (16 DDR4, 32 DDR5)
+    int unsigned GB_RANK_LSB;   // global bank index bit where the rank starts (4 DDR4, 5 DDR5)
+    int unsigned BURST_CYCLES;  // controller cycles of one line on the data bus (1 BL8, 2 BL16)
   } cfg_t;
 
   function automatic int unsigned clog2_min1(input int unsigned value);
@@ -148,6 +161,34 @@ package ard_pkg;
     cfg.EXCL_ENTRIES   = 0;  // set by with_port_cfg
     cfg.SEC_REGIONS    = 0;
     cfg.NUM_CH         = 1;  // the DDR4 configurations have one channel
+    cfg.PROTO          = PROTO_DDR4;
+    cfg.NUM_BG         = NUM_BG;
+    cfg.BANKS_PER_RANK = BANKS_PER_RANK;
+    cfg.GB_RANK_LSB    = RBANK_W;
+    cfg.BURST_CYCLES   = 1;
+    return cfg;
+  endfunction
+
+  // The DDR5 form of a configuration made by make_cfg with num_dq = the line's bytes (64): a
+  // subchannel of 32 data and 8 check pins of x4 devices carrying a 64-byte line as one BL16
+  // burst over two controller cycles, 8 bank groups of 4 banks per rank. LINE_BYTES, LINE_W,
+  // BEATS_PER_LINE and OFFS_W (the line as the ports, arbiter, queues and buffers see it) stay
+  // those of the 64-byte line; the pin, device, DFI data and code fields become those of one
+  // subchannel and one codeword (CODE_N 44). Global bank index {rank, bg[2:0], ba[1:0]}.
+  function automatic cfg_t with_ddr5_cfg(input cfg_t cfg_in);
+    cfg_t cfg;
+    cfg                = cfg_in;
+    cfg.PROTO          = PROTO_DDR5;
+    cfg.NUM_DQ         = 32;
+    cfg.NUM_PINS       = 32 + NUM_CB;
+    cfg.NUM_DEV        = (32 + NUM_CB) / cfg_in.DEV_W;
+    cfg.DFI_DATA_W     = (32 + NUM_CB) * BURST_BEATS;  // 8 beats per controller cycle
+    cfg.CODE_N         = 32 + NUM_CB + NUM_ADDR_SYM;
+    cfg.NUM_BG         = 8;
+    cfg.BANKS_PER_RANK = 32;
+    cfg.GB_RANK_LSB    = 5;
+    cfg.NUM_GBANKS     = cfg_in.NUM_RANKS * 32;
+    cfg.BURST_CYCLES   = 2;
     return cfg;
   endfunction
 
@@ -189,25 +230,52 @@ package ard_pkg;
     ok &= (cfg.EXCL_ENTRIES >= 1) && (cfg.EXCL_ENTRIES <= MAX_EXCL_ENTRIES);
     ok &= (cfg.SEC_REGIONS >= 1) && (cfg.SEC_REGIONS <= MAX_SEC_REGIONS);
     ok &= (cfg.NUM_CH >= 1) && (cfg.NUM_CH <= MAX_CH);
-    ok &= cfg == with_ch_cfg(
-        with_port_cfg(
-            make_cfg(
-                cfg.NUM_PORTS,
-                cfg.AXI_DATA_W,
-                cfg.NUM_DQ,
-                cfg.DEV_W,
-                cfg.NUM_RANKS,
-                cfg.RDQ_DEPTH,
-                cfg.WRQ_DEPTH,
-                cfg.MAX_RD_TXN,
-                cfg.MAX_WR_TXN,
-                cfg.ROB_SLOTS
-            ),
-            cfg.EXCL_ENTRIES,
-            cfg.SEC_REGIONS
-        ),
-        cfg.NUM_CH
-    );
+    ok &= (cfg.PROTO == PROTO_DDR4) || (cfg.PROTO == PROTO_DDR5);
+    if (cfg.PROTO == PROTO_DDR4) begin
+      ok &= cfg == with_ch_cfg(
+          with_port_cfg(
+              make_cfg(
+                  cfg.NUM_PORTS,
+                  cfg.AXI_DATA_W,
+                  cfg.NUM_DQ,
+                  cfg.DEV_W,
+                  cfg.NUM_RANKS,
+                  cfg.RDQ_DEPTH,
+                  cfg.WRQ_DEPTH,
+                  cfg.MAX_RD_TXN,
+                  cfg.MAX_WR_TXN,
+                  cfg.ROB_SLOTS
+              ),
+              cfg.EXCL_ENTRIES,
+              cfg.SEC_REGIONS
+          ),
+          cfg.NUM_CH
+      );
+    end else begin
+      // DDR5: x4 devices, one or two ranks (one rank bit of the global bank index)
+      ok &= (cfg.DEV_W == 4) && (cfg.NUM_RANKS <= 2) && (cfg.LINE_BYTES == 64);
+      ok &= cfg == with_ch_cfg(
+          with_ddr5_cfg(
+              with_port_cfg(
+                  make_cfg(
+                      cfg.NUM_PORTS,
+                      cfg.AXI_DATA_W,
+                      cfg.LINE_BYTES,
+                      cfg.DEV_W,
+                      cfg.NUM_RANKS,
+                      cfg.RDQ_DEPTH,
+                      cfg.WRQ_DEPTH,
+                      cfg.MAX_RD_TXN,
+                      cfg.MAX_WR_TXN,
+                      cfg.ROB_SLOTS
+                  ),
+                  cfg.EXCL_ENTRIES,
+                  cfg.SEC_REGIONS
+              )
+          ),
+          cfg.NUM_CH
+      );
+    end
     return ok;
   endfunction
 
@@ -234,11 +302,36 @@ package ard_pkg;
     logic [COL_W-1:0]  col;   // [6:0] C9..C3
   } line_addr_t;
 
+  // At server-ddr5 the same 32 bits are the controller line address of a subchannel line:
+  // [31] subchannel, [30:25] the global bank index {rank, bg[2:0], ba[1:0]}, [24] 0, [23:7]
+  // row R16..R0, [6:0] column C10..C4 (ard_ddr5_pkg, d5_ctrl_addr); the rank and bg fields then
+  // hold bits of the global bank index, and gb_rank and gb_group give the rank and group.
+
   // Global bank index {rank, bg, ba} of a line address.
   // verilator lint_off UNUSEDSIGNAL
   // (the function reads only the bank fields of the address)
   function automatic logic [GBANK_W-1:0] gbank_of(input line_addr_t addr);
     return {addr.rank, addr.bg, addr.ba};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Bank organization of a configuration, on the global bank index {rank, bank group, bank}
+  // (GBANK_W bits: {rank[1:0], bg[1:0], ba[1:0]} at DDR4, {rank, bg[2:0], ba[1:0]} at DDR5).
+  // Units that serve both protocols (queues, scheduler) take the rank and the bank-group
+  // index of a bank through these functions, never from the rank or bg field of an address.
+  // verilator lint_off UNUSEDSIGNAL
+  // (the functions read one field of the configuration and the bits of the index they name)
+  // Rank of global bank gb.
+  function automatic logic [RANK_W-1:0] gb_rank(input cfg_t cfg, input logic [GBANK_W-1:0] gb);
+    return RANK_W'(gb >> cfg.GB_RANK_LSB);
+  endfunction
+  // Bank-group index over all ranks {rank, bg} of global bank gb (4 bits in both protocols).
+  function automatic logic [GBANK_W-BA_W-1:0] gb_group(input logic [GBANK_W-1:0] gb);
+    return gb[GBANK_W-1:BA_W];
+  endfunction
+  // Global bank index of bank 0 of rank r (the bank fields of a rank command).
+  function automatic logic [GBANK_W-1:0] rank_gb(input cfg_t cfg, input logic [RANK_W-1:0] r);
+    return GBANK_W'(r) << cfg.GB_RANK_LSB;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
