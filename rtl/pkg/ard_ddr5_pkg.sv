@@ -143,8 +143,7 @@ package ard_ddr5_pkg;
                     64
                 ),
                 16,
-                8
-            )
+                8)
         ),
         cfg.NUM_SUBCH
     );

@@ -270,8 +270,7 @@ package ard_pkg;
                       cfg.ROB_SLOTS
                   ),
                   cfg.EXCL_ENTRIES,
-                  cfg.SEC_REGIONS
-              )
+                  cfg.SEC_REGIONS)
           ),
           cfg.NUM_CH
       );
