@@ -1,5 +1,9 @@
 // Arbor-DDRC RTL file list, shared by every configuration (paths relative to the repository).
 rtl/pkg/ard_pkg.sv
+rtl/pkg/ard_ecc_pkg.sv
+rtl/pkg/ard_ddr5_cmd_pkg.sv
+rtl/pkg/ard_ddr5_pkg.sv
+rtl/pkg/ard_ddr5_tim_pkg.sv
 rtl/pkg/ard_csr_pkg.sv
 rtl/cim/ard_cim_regs_pkg.sv
 rtl/refresh/ard_refresh_regs_pkg.sv
@@ -7,7 +11,6 @@ rtl/scrub/ard_scrub_regs_pkg.sv
 rtl/safety/ard_safety_regs_pkg.sv
 rtl/port/ard_port_regs_pkg.sv
 rtl/pkg/ard_regs_map_pkg.sv
-rtl/pkg/ard_ecc_pkg.sv
 rtl/pkg/ard_dfi_pkg.sv
 rtl/cim/ard_cim_pkg.sv
 rtl/common/ard_sync.sv
@@ -120,13 +123,10 @@ rtl/scrub/ard_scrub_rate.sv
 rtl/scrub/ard_scrub.sv
 rtl/top/ard_channel.sv
 rtl/top/ard_ddrc.sv
-rtl/pkg/ard_ddr5_cmd_pkg.sv
-rtl/pkg/ard_ddr5_pkg.sv
 rtl/port/ard_port_amap_ddr5.sv
 rtl/ecc/ard_ecc_enc_ddr5.sv
 rtl/ecc/ard_ecc_syn_ddr5.sv
 rtl/ecc/ard_ecc_dec_ddr5.sv
-rtl/pkg/ard_ddr5_tim_pkg.sv
 rtl/timing/ard_timing_ddr5_pkg.sv
 rtl/timing/ard_timing_ddr5_cfg.sv
 rtl/timing/ard_timing_ddr5_rank.sv

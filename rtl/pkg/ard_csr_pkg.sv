@@ -7,6 +7,8 @@
 package ard_csr_pkg;
 
   import ard_pkg::*;
+  import ard_ddr5_pkg::*;
+  import ard_ddr5_tim_pkg::*;
 
   // Register access: address, data and strobe types and access types, shared by the register
   // file (ard_regs_map_pkg) and the register packages of the units that own registers.
@@ -188,6 +190,10 @@ package ard_csr_pkg;
     ecc_cfg_t    ecc;
     ref_cfg_t    refr;
     inject_cfg_t inject;
+    // server-ddr5 only (constant in the DDR4 configurations): the DDR5 timing set of both
+    // subchannels and the DDR5 address map (doc/units/ddr5.rst, doc/registers.rst)
+    d5_tim_cfg_t    d5_tim;
+    ddr5_amap_cfg_t d5_amap;
   } csr_cfg_t;
 
   // Event pulses from the units into the register file (counters and interrupt status).
@@ -362,6 +368,16 @@ package ard_csr_pkg;
     c.refr.quiesce_tmo      = 32'd400_000;  // 1 ms at 400 MHz
     c.refr.xsdll            = 16'd1024;  // tDLLK of DDR4-3200
     c.inject = '0;
+    // server-ddr5: the test plan's DDR5-3200 timing set and the default DDR5 map (the DDR5
+    // fields of a DDR4 configuration are zero and have no register). The DDR4 fields above that
+    // a DDR5 channel also reads (DFI latencies, scheduler, refresh interval and limits) keep
+    // their DDR4 values here; the DDR5 reset values of those belong to the registers page.
+    c.d5_tim  = '0;
+    c.d5_amap = '0;
+    if (cfg.PROTO == PROTO_DDR5) begin
+      c.d5_tim  = D5_TIM_3200;
+      c.d5_amap = ddr5_amap_default(ddr5_cfg_of(cfg));
+    end
     return c;
   endfunction
   // verilator lint_on UNUSEDSIGNAL

@@ -41,6 +41,8 @@ package ard_regs_map_pkg;
     REG_AMAP_WIN_LIMIT = 12'h134,
     REG_AMAP_BA_XOR0 = 12'h138,
     REG_AMAP_BA_XOR1 = 12'h13C,
+    REG_D5_TIM_BASE = 12'hC00,  // server-ddr5: d5_tim_cfg_t, one field per register
+    REG_D5_AMAP_BASE = 12'hD00,  // server-ddr5: ddr5_amap_cfg_t
     REG_TIM_BASE = 12'h200,
     REG_TIM_PREAMBLE = 12'h280,  // [0] rd_pre2, [1] wr_pre2
     REG_DFI_TPHY_WRLAT = 12'h300,
@@ -168,6 +170,10 @@ package ard_regs_map_pkg;
     TIM_WR_CRC_DM = 31
   } tim_idx_e;
   localparam reg_addr_t REG_TIM_LAST = REG_TIM_BASE + reg_addr_t'(4 * (NUM_TIM - 1));
+  // server-ddr5 timing registers: the 27 values of d5_tim_cfg_t in field order (cl first), one
+  // per register from REG_D5_TIM_BASE, then one register with the two preamble bits.
+  localparam int unsigned NUM_D5_TIM = 27;
+  localparam reg_addr_t REG_D5_TIM_LAST = REG_D5_TIM_BASE + reg_addr_t'(4 * NUM_D5_TIM);
 
   // DFI
   typedef enum int unsigned {
@@ -188,6 +194,12 @@ package ard_regs_map_pkg;
   function automatic bit in_range(input reg_addr_t addr, input reg_addr_t first,
                                   input reg_addr_t last);
     return (addr >= first) && (addr <= last);
+  endfunction
+
+  // A register write to the server-ddr5 timing registers (the monitor's DDR5 timing copy takes
+  // the set in the cycle after such a write).
+  function automatic bit d5_tim_hit(input reg_addr_t addr);
+    return in_range(addr, REG_D5_TIM_BASE, REG_D5_TIM_LAST);
   endfunction
 
   // Word index of addr relative to base.
@@ -287,6 +299,8 @@ package ard_regs_map_pkg;
   // -------------------------------------------------------------------------------------------
   // Configuration struct to and from register words
   // -------------------------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // (the server-ddr5 fields d5_tim and d5_amap have no register decode yet)
   function automatic reg_data_t cfg_read(input csr_cfg_t c, input reg_addr_t addr);
     reg_data_t v;
     logic [NUM_TIM-1:0][TIM_W-1:0] tim;
@@ -404,6 +418,7 @@ package ard_regs_map_pkg;
     end
     return v;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Write of one configuration register: the word is merged under the byte strobes and its
   // fields are stored; bits without a field are ignored.
