@@ -110,6 +110,22 @@ Decoded once at insertion, for the scheduler, which reads no bank through a mult
 
 The bank fields themselves are the line address's (``o_addr``).
 
+Protocols
+=========
+
+The queues serve both protocols with the same logic. An entry's bank is its global bank index
+(``gbank_of`` of the line address: bits 30:25, {rank, bg, ba} at DDR4 and {rank, bg[2:0],
+ba[1:0]} in the controller line address of server-ddr5, doc/units/ddr5.rst, "Controller line
+address and commands at server-ddr5"), so the one-hot bank, the same-bank relation, the open-row
+table and the row-hit and bank-open tags are indexed by it unchanged (64 banks of two DDR5
+ranks or four DDR4 ranks, 16 of one DDR4 rank). Where a queue needs the rank of an entry (the
+wait-counter pause of the rank in refresh) or of a table bank (the PREA broadcast's rank mask),
+it takes ``gb_rank(CFG, gb)`` of the global bank index, never the rank field of the address,
+which at DDR5 holds bank-index bits. The row compare of the tags stays 18 bits (the DDR5 row is
+17 bits with bit 24 zero). Nothing in the queues counts data cycles: a BL16 line of DDR5 is one
+entry, one issue and one retire like a BL8 line. Bit 31 of the line address (the subchannel at
+server-ddr5) is stored with the entry and read out with it; the queues do not interpret it.
+
 RMW requests
 ============
 

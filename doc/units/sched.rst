@@ -328,6 +328,77 @@ requested, bank state (ACT to a closed bank, PRE and column commands to an open 
 column command never to one bank, idle-rank commands only with every bank of the rank closed).
 The timing engine asserts that every command respects its answer of two cycles before.
 
+Protocols
+=========
+
+One scheduler serves both protocols: the DDR4 configurations and, at server-ddr5, each
+subchannel's channel module (``CFG_SERVER_DDR5_CTRL``: two ranks of 32 banks in 8 bank groups,
+BL16). ``CFG.PROTO`` selects; at DDR4 the logic is the one described above, bit for bit.
+
+Bank organization. Every bank vector is indexed by the 6-bit global bank index (``gbank_of``
+of an entry's line address; the fields {rank, bg, ba} of a command hold it in both protocols,
+doc/units/ddr5.rst, "Controller line address and commands at server-ddr5"). The rank of a
+bank and its bank group over all ranks come from ``gb_rank(CFG, gb)`` and ``gb_group(gb)``
+(``rank_idx`` and ``grp_idx`` of ``ard_sched_pkg`` as array indices), the per-rank bank count
+and the per-rank bank-group count from ``CFG.BANKS_PER_RANK`` and ``CFG.NUM_BG``; no block
+reads a rank or a bank group from the rank or bg field of an address or a command. A rank
+command (REF, PREA, MRS) names bank 0 of its rank (``rank_gb``), so its rank is ``gb_rank`` of
+its fields; the PREA broadcast's rank mask, the refresh windows (``ard_sched_rfw``), the
+power-down state, the four-activate window and the maintenance drain use that rank. The
+same-bank, same-bank-group and same-rank relations of the commands in flight (``inflight``,
+``inflight_fl``, ``ard_sched_pick``) compare global bank indices, their ``gb_group`` and their
+``gb_rank``.
+
+Commands in flight at DDR5. The timing engine's answers do not include the two commands in
+flight, so the scheduler applies their short constraints itself (``kp_table_d5``, from the
+DDR5 timing registers ``i_d5_tim``, the rules of the DDR5 timing engine, doc/units/
+timing_ddr5.rst): every column command at least one BL16 burst (8 nCK, ``4 x
+CFG.BURST_CYCLES``) after the previous one on the data bus, so two column commands are never in
+consecutive cycles; tCCD_L/tCCD_S for reads, tCCD_L_WR/tCCD_S_WR for writes, tWTR_L/tWTR_S from
+the end of the write burst, read to write RL + 8 + 2 - WL plus the extra gap and the preambles,
+the rank switches, tRRD_L/tRRD_S, and tPPD between two precharges of a rank (a floor
+``pp_sr`` that is zero at DDR4). tFAW and tRFC (the refresh windows) are the DDR5 registers'.
+Gear-down is a DDR4 mode: it is forced off at DDR5 whatever ``gear_down_en`` holds.
+
+Command placement at DDR5. A command takes the CA phases from its first phase: two for ACT,
+MRW (the maintenance MRS) and RD, RDA, WR, WRA; one for PRE (PREpb), PREA (PREab) and REF
+(REFab), which are one-cycle commands in the DDR5 command truth table (exact, not rounded up to
+two). After the picks and the row/column conflict, the two slots' windows must be disjoint:
+when they overlap, the row command moves to the phase after the column command's window (when
+that is phase 3 or earlier), else the column command moves after the row command's window,
+else one is dropped (the column command for an urgent maintenance command, else the row
+command), as at DDR4. A two-phase command on phase 3 takes phase 0 of the next cycle: the
+scheduler registers that from its own pick (``spill_r``, one flop) and moves both slots of the
+next cycle to phase 1 or later. Every move is to a later phase, which the earliest-phase
+answers allow. The DFI command stage reports the same thing one cycle later (``i_ph0_busy``,
+``o_ph0_busy`` of ``ard_dfi_cmd_ddr5``: phase 0 of the commands presented in this cycle is
+taken): it arrives in the cycle of the commands it concerns, too late to steer their
+placement, so the scheduler places by its own flop and uses the input only in assertions
+(``a_d5_ph0_busy``: the stage's flag is set only where the scheduler's own was, and then phase 0
+of both slots is free; it can be clear where the scheduler's is set, when the command integrity
+monitor blocked the phase-3 command). At DDR4 the input is tied to 0 (asserted).
+The extra logic (a one-bit floor and a 3-bit window compare on the chosen phases) sits after
+the picks in the row/column selection, like the DDR4 same-phase move; at DDR4 it is not
+generated, so the DDR4 timing paths are unchanged (no synthesis was run on either form).
+
+One burst per cycle. What counts in lines, not in cycles, is unchanged: read-return credits
+(one per RD or RDA, one line in the read return path), the minimum batch sizes and the 8-command
+batch end for a starved entry (column commands), the starvation cap and the 32-cycle batch limit
+(cycles). The data-bus occupancy of a column command is in the in-flight floors above. The
+row-hit and bank-open tags and the row-hit event keep their one-cycle timing (they follow the
+commands, not the data). The admission throttle's limit assumes about one column command per
+cycle at most; a DDR5 subchannel serves at most one line per two cycles, so the limit is a
+quarter of ``starve_cap`` divided by ``CFG.BURST_CYCLES`` (``ard_sched_adm``, ``COL_CYCLES``;
+16 pending entries per subchannel at the reset cap of 128), so that the wait of the entries
+ahead stays the same number of cycles. The column command also carries bit 31 of the entry's
+line address (the subchannel at server-ddr5, always 0 at DDR4), so that ``o_col_cmd.addr`` is
+the entry's whole line address in both protocols. The write-data staging lead is the write
+path's (doc/units/wrpath.rst), not the scheduler's.
+
+Ports. ``i_d5_tim`` (``d5_tim_cfg_t``, the subchannel's DDR5 timing registers; read at DDR5
+only) and ``i_ph0_busy`` (from ``ard_dfi_cmd_ddr5``; 0 at DDR4). The DDR4 channel ties
+``i_ph0_busy`` to 0 and passes ``cfg.d5_tim`` (zero, unused there).
+
 Unit testbench
 ==============
 

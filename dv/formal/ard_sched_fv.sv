@@ -59,6 +59,8 @@ module ard_sched_fv
   input  logic                                                  i_halt,
   input  logic [CFG.NUM_RANKS-1:0]                              i_rank_block,
   input  logic                                                  i_rd_credit_return,
+  input  logic                                                  i_ph0_busy,
+  input  ard_ddr5_tim_pkg::d5_tim_cfg_t                         i_d5_tim,
   output row_cmd_t                                              o_row_cmd,
   output col_cmd_t                                              o_col_cmd,
   output logic                                                  o_rq_issue_valid,

@@ -7,6 +7,8 @@
 // o_open_match flags the entries whose row this cycle's ACT opens and o_ins_hit the hit bit
 // that each insert takes (both combinational). o_open is the same tag for the bank: the entry's
 // bank is open (an entry that misses in an open bank needs a PRE, in a closed bank an ACT).
+// Banks are global bank indices (gbank_of); the rank of a bank, for the PREA mask, comes from
+// the configuration's bank organization (gb_rank), in both protocols.
 // Latency: a broadcast or an insert in cycle c is reflected in o_hit from cycle c+1.
 // Handshakes: none; broadcasts are single-cycle pulses.
 module ard_queue_rowtag
@@ -55,14 +57,9 @@ module ard_queue_rowtag
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // verilator lint_off UNUSEDSIGNAL
-  // (the bank bits inside the rank are not needed)
   function automatic logic [RANK_W-1:0] rank_of_bidx(input logic [BIDX_W-1:0] b);
-    logic [GBANK_W-1:0] gb;
-    gb = GBANK_W'(b);
-    return gb[GBANK_W-1:RBANK_W];
+    return gb_rank(CFG, GBANK_W'(b));
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   logic [NB-1:0]            open_r;
   logic [NB-1:0]            open_nxt;

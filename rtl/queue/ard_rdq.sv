@@ -141,10 +141,11 @@ module ard_rdq
   logic                                   retire_is_rmw;
   logic                                   retire_is_scrub;
 
-  // Rank of an entry inside this configuration (rank bits above NUM_RANKS are zero by the map)
-  function automatic int unsigned rank_idx(input logic [RANK_W-1:0] rank);
+  // Rank of an entry's line address, by the configuration's bank organization (gb_rank of the
+  // global bank index, not the rank field), as an index below NUM_RANKS.
+  function automatic int unsigned rank_idx(input line_addr_t addr);
     logic [RANK_W-1:0] r;
-    r = rank & RANK_W'(CFG.NUM_RANKS - 1);
+    r = gb_rank(CFG, gbank_of(addr)) & RANK_W'(CFG.NUM_RANKS - 1);
     return int'(r);
   endfunction
 
@@ -351,7 +352,7 @@ module ard_rdq
     for (int i = 0; i < N; i++) begin
       if ((port_ins && (port_free_idx == IW'(i))) || (mnt_ins && (mnt_idx == IW'(i)))) begin
         wait_r[i] <= '0;
-      end else if ((wait_r[i] != '1) && !i_wait_pause[rank_idx(addr_r[i].rank)]) begin
+      end else if ((wait_r[i] != '1) && !i_wait_pause[rank_idx(addr_r[i])]) begin
         wait_r[i] <= wait_r[i] + WCW'(1);
       end
     end

@@ -19,6 +19,7 @@
 module ard_sched
   import ard_pkg::*;
   import ard_csr_pkg::*;
+  import ard_ddr5_tim_pkg::*;
 #(
   parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
@@ -30,6 +31,8 @@ module ard_sched
   input  sched_cfg_t                                          i_sched,
   input  tim_cfg_t                                            i_tim,
   input  dfi_cfg_t                                            i_dfi,
+  // DDR5 timing registers of the subchannel (read at PROTO_DDR5 only)
+  input  d5_tim_cfg_t                                         i_d5_tim,
   // verilator lint_on UNUSEDSIGNAL
   // Read queue view
   input  logic [CFG.RDQ_DEPTH-1:0]                            i_rq_pending,
@@ -76,6 +79,12 @@ module ard_sched
   output logic [NUM_MNT-1:0]                                  o_mnt_ack,
   input  logic                                                i_halt,         // no queue commands
   input  logic [CFG.NUM_RANKS-1:0]                            i_rank_block,   // no ACT / column
+  // DDR5 DFI command stage: phase 0 of the commands in o_row_cmd / o_col_cmd is taken by the
+  // second half of the previous cycle's phase-3 command (0 at DDR4; checked, see below)
+  // verilator lint_off UNUSEDSIGNAL
+  // (read by assertions only)
+  input  logic                                                i_ph0_busy,
+  // verilator lint_on UNUSEDSIGNAL
   // Read-return credits (one per line that ard_rdret has passed on)
   input  logic                                                i_rd_credit_return,
   // Issued commands (registered)
@@ -108,6 +117,10 @@ module ard_sched
   localparam int unsigned WD = CFG.WRQ_DEPTH;
   localparam int unsigned NB = CFG.NUM_GBANKS;
   localparam int unsigned NR = CFG.NUM_RANKS;
+  localparam int unsigned NBG = CFG.NUM_BG;  // bank groups of one rank
+  localparam int unsigned BPR = CFG.BANKS_PER_RANK;
+  localparam bit IS_D5 = CFG.PROTO == PROTO_DDR5;
+  localparam int BURST_NCK = 4 * CFG.BURST_CYCLES;  // one line on the data bus, nCK
   localparam int unsigned RIW = CFG.RQ_IDX_W;
   localparam int unsigned WIW = CFG.WQ_IDX_W;
   localparam int unsigned BIDX_W = $clog2(NB);
@@ -131,6 +144,7 @@ module ard_sched
   kp_tab_t                     kp1_r;
   kp_tab_t                     kp2_r;
   fl_tab_t                     ft1_r;        // distance-1 floors resolved per phase, rounded
+  logic                        gd_en;        // gear-down setting (never at DDR5)
   logic                        gd_r;
   // Output register (the command in flight seen by both stages, without addresses) and its pick
   row_cmd_t                    row_r;
@@ -171,8 +185,8 @@ module ard_sched
   logic [NB-1:0]               rq_hit_st;
   logic [NB-1:0]               wq_hit_st;
   logic [NB-1:0]               row_starved;
-  logic [NR*NUM_BG-1:0]        rq_starved_col_grp;
-  logic [NR*NUM_BG-1:0]        wq_starved_col_grp;
+  logic [NR*NBG-1:0]           rq_starved_col_grp;
+  logic [NR*NBG-1:0]           wq_starved_col_grp;
   logic [NR-1:0]               rq_starved_act_rank;
   logic [NR-1:0]               wq_starved_act_rank;
   logic [NR-1:0]               starved_act_rank;
@@ -252,6 +266,9 @@ module ard_sched
   logic [5:0]                  row_sel_qidx;
   col_cmd_t                    col_sel;
   logic [PHASE_W-1:0]          step;
+  // DDR5: the output register's command on phase 3 takes phase 0 of the next cycle
+  logic                        spill_r;
+  logic                        spill_nxt;
   // Batching and credits
   logic                        mode_r;
   logic                        mode_nxt;
@@ -280,10 +297,6 @@ module ard_sched
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic [RANK_W-1:0] rank_of(input int b);
-    return RANK_W'(b / BANKS_PER_RANK);
-  endfunction
-
   // Bank fields of a bank index (the rest of the address is read by entry index later)
   function automatic line_addr_t bank_addr(input logic [BIDX_W-1:0] b);
     line_addr_t         a;
@@ -299,11 +312,23 @@ module ard_sched
   // ---------------------------------------------------------------------------------------------
   // Timing-register floors for the commands in flight (quasi-static, one cycle behind)
   // ---------------------------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    kp1_r <= kp_table(i_tim, i_dfi.wr_crc_en, 1);
-    kp2_r <= kp_table(i_tim, i_dfi.wr_crc_en, 2);
-    ft1_r <= fl_table(kp_table(i_tim, i_dfi.wr_crc_en, 1), i_dfi.gear_down_en);
-    gd_r  <= i_dfi.gear_down_en;
+  // Gear-down is a DDR4 mode: forced off at DDR5.
+  assign gd_en = i_dfi.gear_down_en && !IS_D5;
+
+  if (IS_D5) begin : g_kp_d5
+    always_ff @(posedge i_clk) begin
+      kp1_r <= kp_table_d5(i_d5_tim, BURST_NCK, 1);
+      kp2_r <= kp_table_d5(i_d5_tim, BURST_NCK, 2);
+      ft1_r <= fl_table(kp_table_d5(i_d5_tim, BURST_NCK, 1), gd_en);
+      gd_r  <= gd_en;
+    end
+  end else begin : g_kp_d4
+    always_ff @(posedge i_clk) begin
+      kp1_r <= kp_table(i_tim, i_dfi.wr_crc_en, 1);
+      kp2_r <= kp_table(i_tim, i_dfi.wr_crc_en, 2);
+      ft1_r <= fl_table(kp_table(i_tim, i_dfi.wr_crc_en, 1), gd_en);
+      gd_r  <= gd_en;
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -314,9 +339,9 @@ module ard_sched
   ) u_bank (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_faw      (i_tim.faw),
+    .i_faw      (IS_D5 ? TIM_W'(i_d5_tim.faw) : i_tim.faw),
     .i_hist_thr (i_sched.page_hist_thr),
-    .i_gear_down(i_dfi.gear_down_en),
+    .i_gear_down(gd_en),
     .i_row_cmd  (row_r),
     .i_col_cmd  (col_r),
     .o_open     (open),
@@ -331,25 +356,23 @@ module ard_sched
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      logic [RANK_W-1:0] rk;
-      logic [BG_W-1:0]   bg;
-      logic [BA_W-1:0]   ba;
-      rk        = rank_of(b);
-      bg        = BG_W'(b / NUM_BA);
-      ba        = BA_W'(b);
-      s1_act[b] = gear_down(later(i_act_ok[b], inflight(TGT_ACT, rk, bg, ba, row_r, col_r,
-                                                        kp2_r)), gd_r);
-      s1_pre[b] = gear_down(later(i_pre_ok[b], inflight(TGT_PRE, rk, bg, ba, row_r, col_r,
-                                                        kp2_r)), gd_r);
-      s1_rd[b]  = gear_down(later(i_rd_ok[b], inflight(TGT_RD, rk, bg, ba, row_r, col_r,
-                                                       kp2_r)), gd_r);
-      s1_wr[b]  = gear_down(later(i_wr_ok[b], inflight(TGT_WR, rk, bg, ba, row_r, col_r,
-                                                       kp2_r)), gd_r);
+      logic [GBANK_W-1:0] gb;
+      gb        = GBANK_W'(b);
+      s1_act[b] = gear_down(later(i_act_ok[b], inflight(CFG, TGT_ACT, gb, row_r, col_r, kp2_r)),
+                            gd_r);
+      s1_pre[b] = gear_down(later(i_pre_ok[b], inflight(CFG, TGT_PRE, gb, row_r, col_r, kp2_r)),
+                            gd_r);
+      s1_rd[b]  = gear_down(later(i_rd_ok[b], inflight(CFG, TGT_RD, gb, row_r, col_r, kp2_r)),
+                            gd_r);
+      s1_wr[b]  = gear_down(later(i_wr_ok[b], inflight(CFG, TGT_WR, gb, row_r, col_r, kp2_r)),
+                            gd_r);
     end
     for (int r = 0; r < NR; r++) begin
+      logic [GBANK_W-1:0] rgb;  // a rank command names bank 0 of its rank
+      rgb = rank_gb(CFG, RANK_W'(r));
       for (int k = 0; k < NUM_RANK_CMDS; k++) begin
-        s1_rank[r][k] = gear_down(later(i_rank_ok[r][k], inflight(TGT_RANK, RANK_W'(r), '0, '0,
-                                                                  row_r, col_r, kp2_r)), gd_r);
+        s1_rank[r][k] = gear_down(
+            later(i_rank_ok[r][k], inflight(CFG, TGT_RANK, rgb, row_r, col_r, kp2_r)), gd_r);
       end
     end
   end
@@ -483,7 +506,7 @@ module ard_sched
     end else begin
       for (int b = 0; b < NB; b++) begin
         ec_ok_r[b] <= open[b] && !hit_any[b] && !s1_pre[b].blocked &&
-                      !row_block[b/BANKS_PER_RANK] &&
+                      !row_block[b/BPR] &&
                       ((i_sched.page_policy == PAGE_CLOSED) ||
                        ((i_sched.page_policy == PAGE_ADAPTIVE) && hist_low[b]));
       end
@@ -606,31 +629,27 @@ module ard_sched
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int k = 0; k < NR; k++) begin
-      rq_col_st_rank[k] = rq_starved_col_grp[k*NUM_BG+:NUM_BG] != '0;
+      rq_col_st_rank[k] = rq_starved_col_grp[k*NBG+:NBG] != '0;
     end
     for (int b = 0; b < NB; b++) begin
-      logic [RANK_W-1:0] rk;
-      logic [BG_W-1:0]   bg;
-      logic [BA_W-1:0]   ba;
-      phase_ok_t         s1;
-      logic              yield;
-      rk         = rank_of(b);
-      bg         = BG_W'(b / NUM_BA);
-      ba         = BA_W'(b);
+      logic [GBANK_W-1:0] gb;
+      phase_ok_t          s1;
+      logic               yield;
+      gb         = GBANK_W'(b);
       s1.blocked = 1'b0;
       s1.phase   = rq_col_phase[b];
-      rd_fin[b]  = later(s1, inflight_fl(TGT_RD, rk, bg, ba, row_r, col_r, ft1_r));
+      rd_fin[b]  = later(s1, inflight_fl(CFG, TGT_RD, gb, row_r, col_r, ft1_r));
       s1.phase   = wq_col_phase[b];
-      wr_fin[b]  = later(s1, inflight_fl(TGT_WR, rk, bg, ba, row_r, col_r, ft1_r));
+      wr_fin[b]  = later(s1, inflight_fl(CFG, TGT_WR, gb, row_r, col_r, ft1_r));
       s1.phase   = row_phase[b];
-      row_fin[b] = later(s1, inflight_fl(row_act[b] ? TGT_ACT : TGT_PRE, rk, bg, ba, row_r,
-                                         col_r, ft1_r));
+      row_fin[b] = later(s1, inflight_fl(CFG, row_act[b] ? TGT_ACT : TGT_PRE, gb, row_r, col_r,
+                                         ft1_r));
       if (row_act[b]) begin
-        row_fin[b] = later(row_fin[b], faw[b/BANKS_PER_RANK]);
+        row_fin[b] = later(row_fin[b], faw[b/BPR]);
       end
       // The idle fast path takes a read that is not starved: the starvation protection applies
-      yield = rq_starved_col_grp[b/NUM_BA] ||
-              ((rq_col_st_rank & ~(NR'(1) << (b / BANKS_PER_RANK))) != '0);
+      yield = rq_starved_col_grp[grp_idx(CFG, gb)] ||
+              ((rq_col_st_rank & ~(NR'(1) << (b / BPR))) != '0);
       rq_bank_col_n[b] = rq_col_n[b] && !rd_fin[b].blocked && !yield &&
                          (mode_r == MODE_RD) && (credit_r != '0);
     end
@@ -714,8 +733,7 @@ module ard_sched
       phase_ok_t fin;
       s1.blocked = 1'b0;
       s1.phase   = ec_phase_r[b];
-      fin        = later(s1, inflight_fl(TGT_PRE, rank_of(b), BG_W'(b / NUM_BA), BA_W'(b), row_r,
-                                         col_r, ft1_r));
+      fin        = later(s1, inflight_fl(CFG, TGT_PRE, GBANK_W'(b), row_r, col_r, ft1_r));
       ec_req[b]  = ec_ok_r[b] && open[b] && !fin.blocked;
       ec_fin[b]  = fin.phase;
     end
@@ -821,22 +839,59 @@ module ard_sched
   // command), never the same phase (the row command moves later, else the column command,
   // else one is dropped), and one close broadcast per cycle (a PRE turns the column command's
   // auto-precharge off).
+  // DDR5: a command takes the CA phases from its first phase on (two for ACT, MRW and the
+  // column commands, one for PREpb, PREab and REFab, d5_row_width); the two slots' phases must
+  // not overlap, and a command on phase 3 takes phase 0 of the next cycle, so both slots of
+  // the next cycle start on phase 1 or later (spill_r, from the output register's commands).
+  // Every move is to a later phase, which the earliest-phase answers allow.
   assign step = gd_r ? PHASE_W'(2) : PHASE_W'(1);
 
   always_comb begin
-    logic conflict;
-    logic drop_col;
+    logic               conflict;
+    logic               drop_col;
+    logic [PHASE_W:0]   row_w;
+    logic [PHASE_W:0]   row_p;
+    logic [PHASE_W:0]   col_p;
     row_nxt  = row_sel;
     col_nxt  = col_sel;
     drop_col = row_sel_mnt && mnt_urgent;
-    conflict = row_sel.valid && col_sel.valid && (row_sel.rank == col_sel.addr.rank) &&
-               (is_rank_cmd(row_sel.cmd) ||
-                ((row_sel.bg == col_sel.addr.bg) && (row_sel.ba == col_sel.addr.ba)));
+    conflict = row_sel.valid && col_sel.valid &&
+               (gb_rank(CFG, row_gb(row_sel)) == gb_rank(CFG, col_gb(col_sel))) &&
+               (is_rank_cmd(row_sel.cmd) || (row_gb(row_sel) == col_gb(col_sel)));
+    row_w    = d5_row_width(row_sel.cmd);
+    row_p    = {1'b0, row_sel.phase};
+    col_p    = {1'b0, col_sel.phase};
+    if (IS_D5 && spill_r) begin
+      if (row_p == '0) begin
+        row_p = (PHASE_W + 1)'(1);
+      end
+      if (col_p == '0) begin
+        col_p = (PHASE_W + 1)'(1);
+      end
+    end
+    if (IS_D5) begin
+      row_nxt.phase = row_p[PHASE_W-1:0];
+      col_nxt.phase = col_p[PHASE_W-1:0];
+    end
     if (conflict) begin
       if (drop_col) begin
         col_nxt.valid = 1'b0;
       end else begin
         row_nxt.valid = 1'b0;
+      end
+    end else if (IS_D5) begin
+      // Windows [row_p, row_p + row_w - 1] and [col_p, col_p + 1] overlap
+      if (row_sel.valid && col_sel.valid && (row_p <= col_p + (PHASE_W + 1)'(1)) &&
+          (col_p < row_p + row_w)) begin
+        if (col_p <= (PHASE_W + 1)'(1)) begin
+          row_nxt.phase = PHASE_W'(col_p + (PHASE_W + 1)'(2));
+        end else if (row_p + row_w <= (PHASE_W + 1)'(3)) begin
+          col_nxt.phase = PHASE_W'(row_p + row_w);
+        end else if (drop_col) begin
+          col_nxt.valid = 1'b0;
+        end else begin
+          row_nxt.valid = 1'b0;
+        end
       end
     end else if (row_sel.valid && col_sel.valid && (row_sel.phase == col_sel.phase)) begin
       if (row_sel.phase <= PHASE_W'(3) - step) begin
@@ -866,6 +921,16 @@ module ard_sched
     ack_nxt        = row_nxt.valid ? mnt_ack : '0;
   end
 
+  // DDR5: a two-phase command of this pick on phase 3 takes phase 0 of the next cycle
+  always_comb begin
+    logic row_spill;
+    logic col_spill;
+    row_spill = row_nxt.valid && (d5_row_width(row_nxt.cmd) == 3'd2) &&
+                (row_nxt.phase == PHASE_W'(3));
+    col_spill = col_nxt.valid && (col_nxt.phase == PHASE_W'(3));
+    spill_nxt = IS_D5 && (row_spill || col_spill);
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Output register; addresses read by entry index from the queues' storage
   // ---------------------------------------------------------------------------------------------
@@ -891,9 +956,10 @@ module ard_sched
   // Admission throttle: bounds the entries that wait in the queues (see ard_sched_adm)
   // ---------------------------------------------------------------------------------------------
   ard_sched_adm #(
-    .RD   (RD),
-    .WD   (WD),
-    .CNT_W(ADM_CNT_W)
+    .RD        (RD),
+    .WD        (WD),
+    .CNT_W     (ADM_CNT_W),
+    .COL_CYCLES(CFG.BURST_CYCLES)
   ) u_adm (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -909,11 +975,11 @@ module ard_sched
   // Refresh windows of the ranks: the wait counters of their entries hold
   // ---------------------------------------------------------------------------------------------
   ard_sched_rfw #(
-    .NR(NR)
+    .CFG(CFG)
   ) u_rfw (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
-    .i_rfc          (i_tim.rfc),
+    .i_rfc          (IS_D5 ? TIM_W'(i_d5_tim.rfc) : i_tim.rfc),
     .i_row_cmd      (row_r),
     .i_drain_urgent (mnt_col_block),
     .o_pause        (o_wait_pause)
@@ -982,6 +1048,7 @@ module ard_sched
       o_row_close_valid     <= 1'b0;
       o_row_close_all_valid <= 1'b0;
       o_row_hit_event       <= 1'b0;
+      spill_r               <= 1'b0;
     end else begin
       ack_r       <= ack_nxt;
       mode_r      <= mode_nxt;
@@ -995,6 +1062,7 @@ module ard_sched
                                (col_nxt.valid && is_ap_cmd(col_nxt.cmd));
       o_row_close_all_valid <= row_nxt.valid && (row_nxt.cmd == CMD_PREA);
       o_row_hit_event       <= col_hit;
+      spill_r               <= spill_nxt;
     end
   end
 
@@ -1002,10 +1070,10 @@ module ard_sched
   always_ff @(posedge i_clk) begin
     o_rq_issue_idx       <= RIW'(col_nxt.qidx);
     o_wq_issue_idx       <= WIW'(col_nxt.qidx);
-    o_row_open_bank      <= {row_nxt.rank, row_nxt.bg, row_nxt.ba};
+    o_row_open_bank      <= row_gb(row_nxt);
     o_row_close_bank     <= (row_nxt.valid && (row_nxt.cmd == CMD_PRE)) ?
-                            {row_nxt.rank, row_nxt.bg, row_nxt.ba} : gbank_of(col_nxt.addr);
-    o_row_close_all_rank <= MAX_RANKS'(1) << row_nxt.rank;
+                            row_gb(row_nxt) : col_gb(col_nxt);
+    o_row_close_all_rank <= MAX_RANKS'(1) << gb_rank(CFG, row_gb(row_nxt));
   end
 
   // The opened row is read by index with the ACT (aligned with o_row_cmd)
@@ -1072,6 +1140,34 @@ module ard_sched
     (ack_nxt != '0) |-> ((ack_nxt & i_mnt_valid) == ack_nxt));
   a_ec_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ec_gnt));
+  // DDR5: the CA phases of the row and column command of one cycle do not overlap, and
+  // phase 0 is free after a command on phase 3. The DFI command stage's own record of the
+  // spill (i_ph0_busy) may only be set where the scheduler's is: it can be clear where the
+  // scheduler's is set, when the command integrity monitor blocked the phase-3 command.
+  if (IS_D5) begin : g_d5_sva
+    logic [PHASE_W:0] row_end;  // first phase after each command's window
+    logic [PHASE_W:0] col_end;
+    logic             ph0_used;
+    logic             spill_d;
+    assign row_end  = 3'(o_row_cmd.phase) + d5_row_width(o_row_cmd.cmd);
+    assign col_end  = 3'(o_col_cmd.phase) + 3'd2;
+    assign ph0_used = (o_row_cmd.valid && (o_row_cmd.phase == '0)) ||
+                      (o_col_cmd.valid && (o_col_cmd.phase == '0));
+    always_ff @(posedge i_clk) begin
+      spill_d <= spill_r;
+    end
+    a_d5_windows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_row_cmd.valid && o_col_cmd.valid) |->
+        (row_end <= 3'(o_col_cmd.phase)) || (col_end <= 3'(o_row_cmd.phase)));
+    a_d5_ph0_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spill_d |-> !ph0_used);
+    a_d5_ph0_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ph0_busy |-> spill_d && !ph0_used);
+  end else begin : g_d4_sva
+    a_ph0_busy_d4 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ph0_busy);
+  end
 `endif
 
 endmodule

@@ -1,7 +1,9 @@
 // ard_sched_adm: admission throttle of the read and write queues.
 // Function: counts the pending (not yet issued) entries of both queues and holds the admission
 // of new line requests while their sum has reached the admission limit, a quarter of the
-// starvation cap (at least ADM_MIN, at most the two queues' depth). The queue wait of a line is
+// starvation cap (at least ADM_MIN, at most the two queues' depth), divided by COL_CYCLES, the
+// data-bus cycles of one column command (1 at DDR4, 2 for the BL16 lines of DDR5, where a
+// channel serves at most half as many lines per cycle). The queue wait of a line is
 // then bounded by the entries ahead of it, served at the random-access rate, instead of by the
 // queue depth: with the cap at 128, at most about 32 lines wait (about 90 cycles at 0.35
 // column commands per cycle) instead of 128 (about 365 cycles).
@@ -14,6 +16,7 @@ module ard_sched_adm #(
   parameter int unsigned WD      = 64,  // write-queue depth
   parameter int unsigned CAP_W   = 12,  // starvation cap width
   parameter int unsigned ADM_MIN = 8,  // smallest admission limit
+  parameter int unsigned COL_CYCLES = 1,  // data-bus cycles of one line (1 or 2)
   parameter int unsigned CNT_W   = $clog2(RD + WD + 1)  // count of both queues
 ) (
   input  logic             i_clk,
@@ -27,6 +30,7 @@ module ard_sched_adm #(
 );
 
   localparam int unsigned LIM_MAX = RD + WD;
+  localparam int unsigned LIM_SHIFT = 2 + $clog2(COL_CYCLES);  // a quarter per data cycle
 
   logic [CNT_W-1:0] rq_cnt_nxt;
   logic [CNT_W-1:0] wq_cnt_nxt;
@@ -47,10 +51,11 @@ module ard_sched_adm #(
     end
   end
 
-  // Admission limit: a quarter of the starvation cap, clamped to [ADM_MIN, RD + WD]
+  // Admission limit: a quarter of the starvation cap per data-bus cycle of a line, clamped to
+  // [ADM_MIN, RD + WD]
   always_comb begin
     logic [CAP_W-1:0] quarter;
-    quarter = i_starve_cap >> 2;
+    quarter = i_starve_cap >> LIM_SHIFT;
     if (quarter < CAP_W'(ADM_MIN)) begin
       lim_nxt = CNT_W'(ADM_MIN);
     end else if (quarter > CAP_W'(LIM_MAX)) begin
@@ -85,6 +90,9 @@ module ard_sched_adm #(
   // ---------------------------------------------------------------------------------------------
   if ((RD < 1) || (WD < 1) || (ADM_MIN < 1) || (ADM_MIN > RD + WD)) begin : g_param_check
     $error("ard_sched_adm: queue depths and ADM_MIN must be positive, ADM_MIN <= RD + WD");
+  end
+  if ((COL_CYCLES != 1) && (COL_CYCLES != 2)) begin : g_col_cycles_check
+    $error("ard_sched_adm: COL_CYCLES must be 1 or 2");
   end
   if (CNT_W < $clog2(RD + WD + 1)) begin : g_cnt_w_check
     $error("ard_sched_adm: CNT_W too narrow for RD + WD");

@@ -3,7 +3,9 @@
 // the open row has had a column access since its ACT (for the row-hit event) and the hit
 // history of the last 8 column accesses (a hit is an access without an ACT of its own); per
 // rank, power-down or self-refresh (PDE/SRE to PDX/SRX) and the four-activate window over the
-// scheduler's own ACTs, the one in the output register included.
+// scheduler's own ACTs, the one in the output register included. Banks are global bank indices
+// ({rank, bg, ba} of the commands); the rank of a bank comes from the configuration's bank
+// organization (gb_rank), in both protocols.
 // Latency: the registers take the command in the scheduler's output register (i_row_cmd /
 // i_col_cmd are o_row_cmd / o_col_cmd), so the pick of a cycle does not reach them in that
 // cycle. The outputs forward that command: in cycle c they reflect every command up to
@@ -73,23 +75,22 @@ module ard_sched_bank
   logic                               row_prea;
   logic                               col_ap;
 
+  localparam int unsigned BPR = CFG.BANKS_PER_RANK;
+
   // verilator lint_off UNUSEDSIGNAL
   // (rank bits above NUM_RANKS are zero and not decoded)
-  function automatic logic [BIDX_W-1:0] bidx(input logic [RANK_W-1:0] rank,
-                                             input logic [BG_W-1:0] bg, input logic [BA_W-1:0] ba);
-    logic [GBANK_W-1:0] gb;
-    gb = {rank, bg, ba};
+  function automatic logic [BIDX_W-1:0] bidx(input logic [GBANK_W-1:0] gb);
     return gb[BIDX_W-1:0];
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic int rank_of(input int b);
-    return b / BANKS_PER_RANK;
-  endfunction
+  // Rank of the row command
+  logic [RANK_W-1:0] row_rank;
 
   always_comb begin
-    row_b    = bidx(i_row_cmd.rank, i_row_cmd.bg, i_row_cmd.ba);
-    col_b    = bidx(i_col_cmd.addr.rank, i_col_cmd.addr.bg, i_col_cmd.addr.ba);
+    row_b    = bidx(row_gb(i_row_cmd));
+    col_b    = bidx(col_gb(i_col_cmd));
+    row_rank = gb_rank(CFG, row_gb(i_row_cmd));
     row_act  = i_row_cmd.valid && (i_row_cmd.cmd == CMD_ACT);
     row_pre  = i_row_cmd.valid && (i_row_cmd.cmd == CMD_PRE);
     row_prea = i_row_cmd.valid && (i_row_cmd.cmd == CMD_PREA);
@@ -104,9 +105,7 @@ module ard_sched_bank
         open_nxt[b] = 1'b1;
       end
       if ((row_pre && (row_b == BIDX_W'(b))) || (col_ap && (col_b == BIDX_W'(b))) ||
-          (row_prea && (i_row_cmd.rank == RANK_W'(rank_of(
-              b
-          ))))) begin
+          (row_prea && (row_rank == RANK_W'(b / BPR)))) begin
         open_nxt[b] = 1'b0;
       end
     end
@@ -131,7 +130,7 @@ module ard_sched_bank
   always_comb begin
     for (int r = 0; r < NR; r++) begin
       pd_nxt[r] = pd_r[r];
-      if (i_row_cmd.valid && (i_row_cmd.rank == RANK_W'(r))) begin
+      if (i_row_cmd.valid && (row_rank == RANK_W'(r))) begin
         if ((i_row_cmd.cmd == CMD_PDE) || (i_row_cmd.cmd == CMD_SRE)) begin
           pd_nxt[r] = 1'b1;
         end
@@ -149,7 +148,7 @@ module ard_sched_bank
       for (int k = 0; k < FAW_N; k++) begin
         rem_nxt[r][k] = (rem_r[r][k] > REM_W'(4)) ? rem_r[r][k] - REM_W'(4) : '0;
       end
-      if (row_act && (i_row_cmd.rank == RANK_W'(r))) begin
+      if (row_act && (row_rank == RANK_W'(r))) begin
         for (int k = FAW_N - 1; k > 0; k--) begin
           rem_nxt[r][k] = (rem_r[r][k-1] > REM_W'(4)) ? rem_r[r][k-1] - REM_W'(4) : '0;
         end
@@ -205,7 +204,7 @@ module ard_sched_bank
       o_hist_low[b] = ($countones(hist_nxt[b]) < int'(i_hist_thr));
     end
     for (int r = 0; r < NR; r++) begin
-      o_faw[r] = (row_act && (i_row_cmd.rank == RANK_W'(r))) ? faw_act_r[r] : faw_idle_r[r];
+      o_faw[r] = (row_act && (row_rank == RANK_W'(r))) ? faw_act_r[r] : faw_idle_r[r];
     end
     o_col_hit = i_col_cmd.valid && !fresh_r[col_b];
   end
@@ -226,7 +225,7 @@ module ard_sched_bank
   a_rank_cmd_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_row_cmd.valid && needs_idle(
       i_row_cmd.cmd
-  )) |-> (open_r[row_b&~BIDX_W'(BANKS_PER_RANK-1)+:BANKS_PER_RANK] == '0));
+  )) |-> (open_r[row_b&~BIDX_W'(BPR-1)+:BPR] == '0));
 `endif
 
 endmodule

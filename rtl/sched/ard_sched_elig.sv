@@ -23,6 +23,7 @@
 module ard_sched_elig
   import ard_pkg::*;
   import ard_csr_pkg::*;
+  import ard_sched_pkg::*;
 #(
   parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
@@ -53,12 +54,13 @@ module ard_sched_elig
   output logic [CFG.NUM_GBANKS-1:0]           o_row_act,    // 1: ACT, 0: PRE
   output logic [CFG.NUM_GBANKS-1:0][PHASE_W-1:0] o_row_phase,
   // Registered summary of the starved eligible entries
-  output logic [CFG.NUM_RANKS*NUM_BG-1:0]     o_starved_col_grp,
+  output logic [CFG.NUM_RANKS*CFG.NUM_BG-1:0] o_starved_col_grp,
   output logic [CFG.NUM_RANKS-1:0]            o_starved_act_rank
 );
 
   localparam int unsigned NB = CFG.NUM_GBANKS;
   localparam int unsigned NR = CFG.NUM_RANKS;
+  localparam int unsigned NBG = CFG.NUM_BG;
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("ard_sched_elig: unsupported configuration");
@@ -70,11 +72,12 @@ module ard_sched_elig
   logic [NB-1:0]              row_x_nxt;
   logic [NB-1:0]              act_s_nxt;
   logic [NB-1:0][PHASE_W-1:0] row_phase_nxt;
-  logic [NR*NUM_BG-1:0]       starved_col_grp_nxt;
+  logic [NR*NBG-1:0]          starved_col_grp_nxt;
   logic [NR-1:0]              starved_act_rank_nxt;
 
+  // Rank of global bank b (the configuration's bank organization)
   function automatic int rank_of(input int b);
-    return b / BANKS_PER_RANK;
+    return b / CFG.BANKS_PER_RANK;
   endfunction
 
   // Column commands
@@ -115,7 +118,7 @@ module ard_sched_elig
     starved_act_rank_nxt = '0;
     for (int b = 0; b < NB; b++) begin
       if (col_s_nxt[b] && i_own_hit_st[b]) begin
-        starved_col_grp_nxt[b/NUM_BA] = 1'b1;
+        starved_col_grp_nxt[grp_idx(CFG, GBANK_W'(b))] = 1'b1;
       end
       if (act_s_nxt[b] && i_own_row_st[b]) begin
         starved_act_rank_nxt[rank_of(b)] = 1'b1;

@@ -13,6 +13,8 @@
 // Handshakes: valid/ack per requester. A requester whose enable (i_mnt_en) is low is not
 // selected, and a selection of it in the output register (its command or its drain PREA) is
 // not offered: its held request waits, unchanged, until the enable returns.
+// A command names its bank by the global bank index in its fields {rank, bg, ba}; a rank
+// command names bank 0 of its rank (rank_gb); the rank comes from gb_rank in both protocols.
 module ard_sched_mnt
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -102,12 +104,10 @@ module ard_sched_mnt
   // (rank bits above NUM_RANKS are zero and not decoded)
   always_comb begin
     logic [GBANK_W-1:0] gb;
-    logic [RANK_W-1:0]  rk;
-    rk            = sel_cmd.rank & RANK_W'(NR - 1);
-    rank_i        = int'(rk);
-    gb            = {sel_cmd.rank, sel_cmd.bg, sel_cmd.ba};
+    gb            = row_gb(sel_cmd);
+    rank_i        = int'(rank_idx(CFG, gb));
     bank_i        = gb[BIDX_W-1:0];
-    rank_idle     = (i_open[rank_i*BANKS_PER_RANK +: BANKS_PER_RANK] == '0);
+    rank_idle     = (i_open[rank_i*CFG.BANKS_PER_RANK +: CFG.BANKS_PER_RANK] == '0);
     sel_idle_need = needs_idle(sel_cmd.cmd);
     drain         = sel_idle_need && !rank_idle;
     issue_cmd     = sel_cmd;
@@ -143,7 +143,8 @@ module ard_sched_mnt
   // Blocks of queue commands to the rank being drained
   always_comb begin
     for (int r = 0; r < NR; r++) begin
-      o_act_block[r] = sel_valid_r && idle_need_r && (cmd_r.rank == RANK_W'(r));
+      o_act_block[r] = sel_valid_r && idle_need_r &&
+                       (gb_rank(CFG, row_gb(cmd_r)) == RANK_W'(r));
       o_col_block[r] = o_act_block[r] && urgent_r;
     end
   end
@@ -154,9 +155,9 @@ module ard_sched_mnt
     phase_ok_t fin;
     s1.blocked = 1'b0;
     s1.phase   = cmd_r.phase;
-    fin        = gear_down(later(s1, inflight((cmd_r.cmd == CMD_PRE) ? TGT_PRE : TGT_RANK,
-                                              cmd_r.rank, cmd_r.bg, cmd_r.ba, i_x1_row,
-                                              i_x1_col, i_kp1)), i_gear_down);
+    fin        = gear_down(later(s1, inflight(CFG, (cmd_r.cmd == CMD_PRE) ? TGT_PRE : TGT_RANK,
+                                              row_gb(cmd_r), i_x1_row, i_x1_col, i_kp1)),
+                           i_gear_down);
     // The enable is applied again here: a requester disabled in this cycle gets neither its
     // command nor its drain PREA from the selection of the previous cycle.
     o_valid    = sel_valid_r && ok_r && i_mnt_valid[sel_idx_r] && i_mnt_en[sel_idx_r] &&

@@ -85,9 +85,12 @@ module ard_sched_out
       o_row_cmd.row = row_ent.row;
     end
     // Fields of an empty slot stay zero, as the register's.
+    // The column command carries the entry's whole line address: with the bank fields, its row,
+    // column and bit 31 (the subchannel at server-ddr5, 0 in the DDR4 configurations).
     if (col_r.valid) begin
-      o_col_cmd.addr.row = col_ent.row;
-      o_col_cmd.addr.col = col_ent.col;
+      o_col_cmd.addr.rsvd = col_ent.rsvd;
+      o_col_cmd.addr.row  = col_ent.row;
+      o_col_cmd.addr.col  = col_ent.col;
     end
   end
 

@@ -6,7 +6,8 @@
 // with one answer per relation from the distance-1 floor table (tCCD, rank switch,
 // turnarounds, tRRD; same-bank and same-rank masks) and the four-activate window of the rank
 // for ACTs, plus the starvation protection (per rank and bank group). Each entry compares its
-// own bank fields with that command; no entry reads per-bank state here. Two age pickers grant
+// own global bank index with that command's (rank and bank group by the configuration's bank
+// organization, gb_rank and gb_group); no entry reads per-bank state here. Two age pickers grant
 // one column and one row candidate (ACT or PRE) with the priority of the architecture: starved
 // oldest first, then urgent QoS oldest first, then oldest (the request vector is narrowed to
 // the highest class present, then one age pick over the queue's age matrix). The pick yields
@@ -56,7 +57,7 @@ module ard_sched_pick
   // Enables
   input  logic                                i_col_en,
   // Starved entries eligible in stage 1: column commands per rank and bank group, ACTs per rank
-  input  logic [CFG.NUM_RANKS*NUM_BG-1:0]     i_starved_col_grp,
+  input  logic [CFG.NUM_RANKS*CFG.NUM_BG-1:0] i_starved_col_grp,
   input  logic [CFG.NUM_RANKS-1:0]            i_starved_act_rank,
   // Column pick
   output logic                                o_col_valid,
@@ -70,6 +71,7 @@ module ard_sched_pick
 );
 
   localparam int unsigned NR = CFG.NUM_RANKS;
+  localparam int unsigned NBG = CFG.NUM_BG;
   localparam int unsigned IW = $clog2(N);
   localparam int unsigned BIDX_W = $clog2(CFG.NUM_GBANKS);
 
@@ -81,6 +83,7 @@ module ard_sched_pick
   // ACT, per relation of the target's bank to it
   logic                       xr_rank_cmd;   // row command in flight is rank-level
   logic                       xr_act;        // row command in flight is an ACT
+  logic                       xr_pre;        // row command in flight is a PRE
   logic                       xc_ap;         // column command in flight auto-precharges
   // (the blocked bits: the winners' phases come from their banks, ard_sched)
   logic                       fc_sbg;        // column target, same rank and bank group
@@ -88,6 +91,7 @@ module ard_sched_pick
   logic                       fc_dr;         // column target, other rank
   logic                       fa_sbg;        // ACT target, same rank and bank group
   logic                       fa_sr;         // ACT target, same rank, other bank group
+  logic                       fp_sr;         // PRE target, same rank (DDR5 tPPD)
   logic [NR-1:0]              col_starved_rank;
   logic [NR-1:0]              col_yield_other;  // a starved column candidate in another rank
   logic [N-1:0]               col_req;
@@ -106,17 +110,13 @@ module ard_sched_pick
     gb = gbank_of(addr);
     return gb[BIDX_W-1:0];
   endfunction
-  function automatic int unsigned rank_i(input logic [RANK_W-1:0] rank);
-    logic [RANK_W-1:0] r;
-    r = rank & RANK_W'(NR - 1);
-    return int'(r);
-  endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // Answers per relation (one table row selected by the in-flight command's kind and phase)
   always_comb begin
     xr_rank_cmd = is_rank_cmd(i_x1_row.cmd);
     xr_act      = i_x1_row.valid && (i_x1_row.cmd == CMD_ACT);
+    xr_pre      = i_x1_row.valid && (i_x1_row.cmd == CMD_PRE);
     xc_ap       = is_ap_cmd(i_x1_col.cmd);
     if (IS_WR) begin
       if (is_rd_cmd(i_x1_col.cmd)) begin
@@ -141,6 +141,7 @@ module ard_sched_pick
     end
     fa_sbg = i_ft1.aa_sbg[i_x1_row.phase].blocked;
     fa_sr  = i_ft1.aa_sr[i_x1_row.phase].blocked;
+    fp_sr  = i_ft1.pp_sr[i_x1_row.phase].blocked;
   end
 
   // Starvation protection: a starved entry that is legal in stage 1 can still be blocked in
@@ -150,7 +151,7 @@ module ard_sched_pick
   // entry's bank group or of another rank, an ACT of the starved ACT's rank.
   always_comb begin
     for (int k = 0; k < NR; k++) begin
-      col_starved_rank[k] = i_starved_col_grp[k*NUM_BG+:NUM_BG] != '0;
+      col_starved_rank[k] = i_starved_col_grp[k*NBG+:NBG] != '0;
     end
     for (int k = 0; k < NR; k++) begin
       col_yield_other[k] = (col_starved_rank & ~(NR'(1) << k)) != '0;
@@ -172,27 +173,28 @@ module ard_sched_pick
       logic       yield_col;
       logic       yield_act;
       logic       cf;
-      logic [RANK_W-1:0] rk;
-      rk        = i_addr[i].rank;
-      r_sr      = i_x1_row.valid && (i_x1_row.rank == rk);
-      r_sbg     = r_sr && (i_x1_row.bg == i_addr[i].bg);
-      r_sb      = r_sbg && (i_x1_row.ba == i_addr[i].ba);
-      c_sr      = i_x1_col.valid && (i_x1_col.addr.rank == rk);
-      c_sbg     = c_sr && (i_x1_col.addr.bg == i_addr[i].bg);
-      c_sb      = c_sbg && (i_x1_col.addr.ba == i_addr[i].ba);
+      logic [GBANK_W-1:0] gb;
+      int unsigned        rk;
+      gb        = gbank_of(i_addr[i]);
+      rk        = rank_idx(CFG, gb);
+      r_sr      = i_x1_row.valid && (gb_rank(CFG, row_gb(i_x1_row)) == gb_rank(CFG, gb));
+      r_sbg     = r_sr && (gb_group(row_gb(i_x1_row)) == gb_group(gb));
+      r_sb      = r_sbg && (row_gb(i_x1_row) == gb);
+      c_sr      = i_x1_col.valid && (gb_rank(CFG, col_gb(i_x1_col)) == gb_rank(CFG, gb));
+      c_sbg     = c_sr && (gb_group(col_gb(i_x1_col)) == gb_group(gb));
+      c_sb      = c_sbg && (col_gb(i_x1_col) == gb);
       row_blk   = xr_rank_cmd ? r_sr : r_sb;
       cf        = c_sbg ? fc_sbg : (c_sr ? fc_sr : fc_dr);
       col_blk   = row_blk || (c_sb && xc_ap) || (i_x1_col.valid && cf);
-      act_blk   = row_blk || c_sb || i_faw[rank_i(rk)].blocked ||
+      act_blk   = row_blk || c_sb || i_faw[rk].blocked ||
                   (xr_act && r_sr && (r_sbg ? fa_sbg : fa_sr));
-      yield_col = i_starved_col_grp[rank_i(rk)*NUM_BG+int'(i_addr[i].bg)] ||
-                  col_yield_other[rank_i(rk)];
-      yield_act = i_starved_act_rank[rank_i(rk)];
+      yield_col = i_starved_col_grp[grp_idx(CFG, gb)] || col_yield_other[rk];
+      yield_act = i_starved_act_rank[rk];
       col_req[i] = i_col[i] && i_pending[i] && i_col_en && !col_blk &&
                    !(i_x1_issue_valid && (i_x1_issue_idx == IW'(i))) &&
                    (i_starved[i] || !yield_col);
       act_req[i] = i_act[i] && i_pending[i] && !act_blk && (i_cls_x[i] || !yield_act);
-      pre_req[i] = i_pre[i] && i_pending[i] && !(row_blk || c_sb);
+      pre_req[i] = i_pre[i] && i_pending[i] && !(row_blk || c_sb || (xr_pre && r_sr && fp_sr));
     end
     row_req = act_req | pre_req;
   end

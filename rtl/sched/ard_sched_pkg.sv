@@ -6,11 +6,15 @@
 // precomputed from the timing registers, clipped to -4..4 and stored with an offset of 4
 // (kp = 0..8), so a floor is kp + pa - 4 (below 0: no constraint, above 3: blocked).
 // Constraints of 12 nCK or more (tRCD, tRP, tRAS, tRC, tRTP, tWR, tWTR, tRFC, tMOD, ...) always
-// block at distances 1 and 2; they are applied as same-bank or same-rank masks.
+// block at distances 1 and 2; they are applied as same-bank or same-rank masks. The floors come
+// from the DDR4 timing registers (kp_table) or, at DDR5, from the DDR5 ones (kp_table_d5, BL16).
+// Banks are named by the global bank index; its rank and bank group come from the
+// configuration's bank organization (gb_rank, gb_group), never from the rank or bg field.
 package ard_sched_pkg;
 
   import ard_pkg::*;
   import ard_csr_pkg::*;
+  import ard_ddr5_tim_pkg::*;
 
   localparam int unsigned KP_W = 4;
 
@@ -28,6 +32,7 @@ package ard_sched_pkg;
     logic [KP_W-1:0] ww_dr;   // WR -> WR, other rank (burst plus rank switch)
     logic [KP_W-1:0] aa_sbg;  // ACT -> ACT, same rank and bank group (tRRD_L)
     logic [KP_W-1:0] aa_sr;   // ACT -> ACT, same rank (tRRD_S)
+    logic [KP_W-1:0] pp_sr;   // PRE -> PRE, same rank (DDR5 tPPD; no constraint at DDR4)
   } kp_tab_t;
 
   // Command class of the target of an in-flight check.
@@ -86,9 +91,78 @@ package ard_sched_pkg;
                       distance);
     kt.aa_sbg = kp_of(int'(tim.rrd_l), distance);
     kt.aa_sr  = kp_of(int'(tim.rrd_s), distance);
+    kt.pp_sr  = kp_of(0, distance);
+    return kt;
+  endfunction
+
+  // The same floors from the DDR5 timing registers of one subchannel (server-ddr5), with the
+  // rules of the DDR5 timing engine: every column command is at least one burst (burst nCK,
+  // 8 for BL16) after the last one on the data bus; write to read counts tWTR from the end of
+  // the write burst, and across ranks the read data may start rtr_rd nCK (and the preamble
+  // nCK) after the write data end; read to write is RL + burst + 2 - WL plus the extra gap and
+  // the preamble nCK in any rank; tCCD_L_WR and tCCD_S_WR for writes; tPPD between two
+  // precharges of a rank. DDR5 has no additive or parity latency and no write-CRC beats here.
+  function automatic kp_tab_t kp_table_d5(input d5_tim_cfg_t tim, input int burst,
+                                          input int distance);
+    kp_tab_t kt;
+    int      cl;
+    int      cwl;
+    int      rd_pre;  // one more nCK for a 2 nCK read preamble
+    int      wr_pre;  // one more nCK for a 2 nCK write preamble
+    cl        = int'(tim.cl);
+    cwl       = int'(tim.cwl);
+    rd_pre    = tim.rd_pre2 ? 1 : 0;
+    wr_pre    = tim.wr_pre2 ? 1 : 0;
+    kt.rr_sbg = kp_of(max2(int'(tim.ccd_l), burst), distance);
+    kt.rr_sr  = kp_of(max2(int'(tim.ccd_s), burst), distance);
+    kt.rr_dr  = kp_of(burst + int'(tim.rtr_rd) + rd_pre, distance);
+    kt.rw     = kp_of(max2(cl + burst + 2 + int'(tim.rtw_extra) + rd_pre + wr_pre - cwl, burst),
+                      distance);
+    kt.wr_sbg = kp_of(cwl + burst + int'(tim.wtr_l), distance);
+    kt.wr_sr  = kp_of(cwl + burst + int'(tim.wtr_s), distance);
+    kt.wr_dr  = kp_of(max2(cwl + burst + int'(tim.rtr_rd) + rd_pre - cl, burst), distance);
+    kt.ww_sbg = kp_of(max2(int'(tim.ccd_l_wr), burst), distance);
+    kt.ww_sr  = kp_of(max2(int'(tim.ccd_s_wr), burst), distance);
+    kt.ww_dr  = kp_of(burst + int'(tim.rtr_wr) + wr_pre, distance);
+    kt.aa_sbg = kp_of(int'(tim.rrd_l), distance);
+    kt.aa_sr  = kp_of(int'(tim.rrd_s), distance);
+    kt.pp_sr  = kp_of(int'(tim.ppd), distance);
     return kt;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  // (the functions read the bank fields of a command and a few fields of the configuration)
+  // Global bank index of a row command (its fields {rank, bg, ba} hold it in both protocols)
+  // and of a column command's line address.
+  function automatic logic [GBANK_W-1:0] row_gb(input row_cmd_t rc);
+    return {rc.rank, rc.bg, rc.ba};
+  endfunction
+  function automatic logic [GBANK_W-1:0] col_gb(input col_cmd_t cc);
+    return gbank_of(cc.addr);
+  endfunction
+
+  // Rank of a global bank as an index below NUM_RANKS (rank bits above it are zero).
+  function automatic int unsigned rank_idx(input cfg_t cfg, input logic [GBANK_W-1:0] gb);
+    logic [RANK_W-1:0] r;
+    r = gb_rank(cfg, gb) & RANK_W'(cfg.NUM_RANKS - 1);
+    return int'(r);
+  endfunction
+
+  // Bank group over all ranks {rank, bg} of a global bank as an index below
+  // NUM_RANKS x NUM_BG.
+  function automatic int unsigned grp_idx(input cfg_t cfg, input logic [GBANK_W-1:0] gb);
+    logic [GBANK_W-BA_W-1:0] g;
+    g = gb_group(gb) & (GBANK_W - BA_W)'((cfg.NUM_RANKS * cfg.NUM_BG) - 1);
+    return int'(g);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // DDR5: CA phases that a row-slot command takes: PREpb, PREab and REFab one, ACT and MRW
+  // two (the others have no DDR5 form and are counted as two). Column commands take two.
+  function automatic logic [PHASE_W:0] d5_row_width(input cmd_e cmd);
+    return ((cmd == CMD_PRE) || (cmd == CMD_PREA) || (cmd == CMD_REF)) ? 3'd1 : 3'd2;
+  endfunction
 
   function automatic bit is_rank_cmd(input cmd_e cmd);
     return (cmd != CMD_ACT) && (cmd != CMD_PRE) && !is_col_cmd(cmd) && (cmd != CMD_NOP);
@@ -103,9 +177,9 @@ package ard_sched_pkg;
   // Earliest phase of a target command (class tgt at rank/bg/ba) allowed by one pair of
   // in-flight commands (row and column command of one cycle), with the floors of their
   // distance.
-  function automatic phase_ok_t inflight(input tgt_e tgt, input logic [RANK_W-1:0] rank,
-                                         input logic [BG_W-1:0] bg, input logic [BA_W-1:0] ba,
-                                         input row_cmd_t rc, input col_cmd_t cc, input kp_tab_t kt);
+  function automatic phase_ok_t inflight(input cfg_t cfg, input tgt_e tgt,
+                                         input logic [GBANK_W-1:0] gb, input row_cmd_t rc,
+                                         input col_cmd_t cc, input kp_tab_t kt);
     phase_ok_t       res;
     logic            blocked;
     logic [KP_W-1:0] fl;
@@ -117,9 +191,9 @@ package ard_sched_pkg;
     fl      = '0;
     k       = '0;
     // Row command in flight
-    sr      = rc.rank == rank;
-    sbg     = sr && (rc.bg == bg);
-    sb      = sbg && (rc.ba == ba);
+    sr      = gb_rank(cfg, row_gb(rc)) == gb_rank(cfg, gb);
+    sbg     = gb_group(row_gb(rc)) == gb_group(gb);
+    sb      = row_gb(rc) == gb;
     if (rc.valid) begin
       if (is_rank_cmd(rc.cmd)) begin
         blocked |= sr;
@@ -129,12 +203,15 @@ package ard_sched_pkg;
           k  = sbg ? kt.aa_sbg : kt.aa_sr;
           fl = k + KP_W'(rc.phase);
         end
+        if ((rc.cmd == CMD_PRE) && (tgt == TGT_PRE) && sr) begin
+          fl = kt.pp_sr + KP_W'(rc.phase);
+        end
       end
     end
     // Column command in flight
-    sr  = cc.addr.rank == rank;
-    sbg = sr && (cc.addr.bg == bg);
-    sb  = sbg && (cc.addr.ba == ba);
+    sr  = gb_rank(cfg, col_gb(cc)) == gb_rank(cfg, gb);
+    sbg = gb_group(col_gb(cc)) == gb_group(gb);
+    sb  = col_gb(cc) == gb;
     if (cc.valid) begin
       blocked |= ((tgt == TGT_ACT) || (tgt == TGT_PRE)) && sb;
       blocked |= (tgt == TGT_RANK) && sr;
@@ -185,6 +262,7 @@ package ard_sched_pkg;
     fl_row_t ww_dr;
     fl_row_t aa_sbg;
     fl_row_t aa_sr;
+    fl_row_t pp_sr;
   } fl_tab_t;
 
   // Later of two answers.
@@ -239,6 +317,7 @@ package ard_sched_pkg;
     ft.ww_dr  = fl_row(kt.ww_dr, gd);
     ft.aa_sbg = fl_row(kt.aa_sbg, gd);
     ft.aa_sr  = fl_row(kt.aa_sr, gd);
+    ft.pp_sr  = fl_row(kt.pp_sr, gd);
     return ft;
   endfunction
 
@@ -247,9 +326,9 @@ package ard_sched_pkg;
   // inflight() with a resolved floor table: the answer that one pair of in-flight commands
   // allows for the target, rounded for gear-down when the table is. Only an ACT in flight
   // constrains an ACT and only a column command a column command, so one table row applies.
-  function automatic phase_ok_t inflight_fl(
-      input tgt_e tgt, input logic [RANK_W-1:0] rank, input logic [BG_W-1:0] bg,
-      input logic [BA_W-1:0] ba, input row_cmd_t rc, input col_cmd_t cc, input fl_tab_t ft);
+  function automatic phase_ok_t inflight_fl(input cfg_t cfg, input tgt_e tgt,
+                                            input logic [GBANK_W-1:0] gb, input row_cmd_t rc,
+                                            input col_cmd_t cc, input fl_tab_t ft);
     phase_ok_t res;
     logic      blocked;
     logic      sr;
@@ -258,9 +337,9 @@ package ard_sched_pkg;
     blocked = 1'b0;
     res     = '0;
     // Row command in flight
-    sr      = rc.rank == rank;
-    sbg     = sr && (rc.bg == bg);
-    sb      = sbg && (rc.ba == ba);
+    sr      = gb_rank(cfg, row_gb(rc)) == gb_rank(cfg, gb);
+    sbg     = gb_group(row_gb(rc)) == gb_group(gb);
+    sb      = row_gb(rc) == gb;
     if (rc.valid) begin
       if (is_rank_cmd(rc.cmd)) begin
         blocked |= sr;
@@ -269,12 +348,15 @@ package ard_sched_pkg;
         if ((rc.cmd == CMD_ACT) && (tgt == TGT_ACT) && sr) begin
           res = sbg ? ft.aa_sbg[rc.phase] : ft.aa_sr[rc.phase];
         end
+        if ((rc.cmd == CMD_PRE) && (tgt == TGT_PRE) && sr) begin
+          res = ft.pp_sr[rc.phase];
+        end
       end
     end
     // Column command in flight
-    sr  = cc.addr.rank == rank;
-    sbg = sr && (cc.addr.bg == bg);
-    sb  = sbg && (cc.addr.ba == ba);
+    sr  = gb_rank(cfg, col_gb(cc)) == gb_rank(cfg, gb);
+    sbg = gb_group(col_gb(cc)) == gb_group(gb);
+    sb  = col_gb(cc) == gb;
     if (cc.valid) begin
       blocked |= ((tgt == TGT_ACT) || (tgt == TGT_PRE)) && sb;
       blocked |= (tgt == TGT_RANK) && sr;

@@ -3,13 +3,15 @@
 // until tRFC has passed (a per-rank counter loaded with tRFC in controller cycles, rounded up),
 // and while an urgent maintenance request drains the rank (its column commands are held). The
 // queues hold the wait counters of the rank's entries while o_pause is set, so the starvation
-// cap bounds the wait that excludes the rank's refresh time.
+// cap bounds the wait that excludes the rank's refresh time. The rank of a REF is the rank of
+// the global bank index in its bank fields (bank 0 of the rank, both protocols).
 // Latency: REF in the output register in cycle c to o_pause in c+1 (registered).
 // Handshakes: none.
 module ard_sched_rfw
   import ard_pkg::*;
+  import ard_sched_pkg::*;
 #(
-  parameter int unsigned NR = 4  // ranks
+  parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
@@ -18,10 +20,11 @@ module ard_sched_rfw
   // (the command, its validity and its rank are read)
   input  row_cmd_t         i_row_cmd,      // the scheduler's output register
   // verilator lint_on UNUSEDSIGNAL
-  input  logic [NR-1:0]    i_drain_urgent, // an urgent maintenance request drains the rank
-  output logic [NR-1:0]    o_pause         // wait counters of the rank hold (registered)
+  input  logic [CFG.NUM_RANKS-1:0] i_drain_urgent, // an urgent maintenance request drains it
+  output logic [CFG.NUM_RANKS-1:0] o_pause         // wait counters of the rank hold (registered)
 );
 
+  localparam int unsigned NR = CFG.NUM_RANKS;
   localparam int unsigned CNT_W = TIM_W;
 
   logic [CNT_W-1:0]         rfc_cyc_r;  // tRFC in controller cycles, rounded up
@@ -33,16 +36,17 @@ module ard_sched_rfw
   logic [TIM_W:0]           rfc_sum;
   // verilator lint_on UNUSEDSIGNAL
 
-  if ((NR != 1) && (NR != 2) && (NR != 4)) begin : g_nr_check
-    $error("ard_sched_rfw: NR must be 1, 2 or 4");
+  if (!cfg_ok(CFG)) begin : g_cfg_check
+    $error("ard_sched_rfw: unsupported configuration");
   end
 
   // Per rank: loaded by a REF of the rank, then counts down to zero
   always_comb begin
+    int unsigned ref_rank;
+    ref_rank = rank_idx(CFG, row_gb(i_row_cmd));
     for (int r = 0; r < NR; r++) begin
       cnt_nxt[r] = (cnt_r[r] != '0) ? cnt_r[r] - CNT_W'(1) : '0;
-      if (i_row_cmd.valid && (i_row_cmd.cmd == CMD_REF) &&
-          ((i_row_cmd.rank & RANK_W'(NR - 1)) == RANK_W'(r))) begin
+      if (i_row_cmd.valid && (i_row_cmd.cmd == CMD_REF) && (ref_rank == r)) begin
         cnt_nxt[r] = rfc_cyc_r;
       end
       pause_nxt[r] = (cnt_nxt[r] != '0) || i_drain_urgent[r];

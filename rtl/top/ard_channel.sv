@@ -655,6 +655,8 @@ module ard_channel
     .i_halt                (halt_seq || halt_fault || halt_cim || fs_stop),
     .i_rank_block          (refresh_rank_block),
     .i_rd_credit_return    (rd_credit_return),
+    .i_ph0_busy            (1'b0),
+    .i_d5_tim              (cfg.d5_tim),
     .o_row_cmd             (row_cmd),
     .o_col_cmd             (col_cmd),
     .o_rq_issue_valid      (rq_issue_valid),

@@ -1,7 +1,10 @@
 // sched_env: one configuration of the scheduler unit bench: the read and write queues and the
 // scheduler as in ard_ddrc, driven by random line requests to a few rows of every bank (row
 // hits and conflicts), random read returns and credits, random REF requests (some urgent),
-// random halt windows, and the reference timing engine sched_tim_ref (random extra blocks).
+// random halt windows, and the reference timing engine (random extra blocks): sched_tim_ref
+// with the DDR4 rules, or at DDR5 (server-ddr5, one subchannel: 2 ranks x 32 banks, global bank
+// index {rank, bg[2:0], ba[1:0]}, bit 31 of every line set as for subchannel 1) sched5_tim_ref
+// with the DDR5 rules, the two-cycle command placement and the DFI stage's phase-0 flag.
 // Settings per seed: page policy, starvation cap, gear-down, write CRC. Checks, besides those
 // of sched_tim_ref and every RTL assertion:
 // - a column command names a queued, not yet issued entry of its own queue, with that entry's
@@ -104,6 +107,7 @@ module sched_env
   logic                          row_hit_event;
   logic                          admit_hold;
   logic [NR-1:0]                 wait_pause;
+  logic                          ph0_busy;
   // Reference
   logic [NB-1:0]                 ref_open;
   logic [NB-1:0][ROW_W-1:0]      ref_row;
@@ -122,6 +126,9 @@ module sched_env
     cfg.dfi.gear_down_en = ($urandom_range(3) == 0);
     cfg.dfi.wr_crc_en = ($urandom_range(1) == 0);
     cfg.tim.rfc = 16'd120;  // short refreshes, so that many fall inside a run
+    if (CFG.PROTO == PROTO_DDR5) begin
+      cfg.d5_tim.rfc = 16'd120;
+    end
     $display("%s: page policy %0d, starve_cap %0d, gear-down %0d, write CRC %0d", NAME,
              cfg.sched.page_policy, cfg.sched.starve_cap, cfg.dfi.gear_down_en, cfg.dfi.wr_crc_en);
   end
@@ -295,6 +302,8 @@ module sched_env
     .i_halt                (halt),
     .i_rank_block          ('0),
     .i_rd_credit_return    (credit_ret),
+    .i_ph0_busy            (ph0_busy),
+    .i_d5_tim              (cfg.d5_tim),
     .o_row_cmd             (row_cmd),
     .o_col_cmd             (col_cmd),
     .o_rq_issue_valid      (rq_issue_valid),
@@ -313,25 +322,48 @@ module sched_env
     .o_wait_pause          (wait_pause)
   );
 
-  sched_tim_ref #(
-    .CFG (CFG),
-    .NAME(NAME)
-  ) u_ref (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_tim     (cfg.tim),
-    .i_dfi     (cfg.dfi),
-    .i_row_cmd (row_cmd),
-    .i_col_cmd (col_cmd),
-    .o_act_ok  (act_ok),
-    .o_pre_ok  (pre_ok),
-    .o_rd_ok   (rd_ok),
-    .o_wr_ok   (wr_ok),
-    .o_rank_ok (rank_ok),
-    .o_open    (ref_open),
-    .o_row     (ref_row),
-    .o_errors  (ref_errors)
-  );
+  if (CFG.PROTO == PROTO_DDR5) begin : g_ref_d5
+    sched5_tim_ref #(
+      .CFG (CFG),
+      .NAME(NAME)
+    ) u_ref (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_tim      (cfg.d5_tim),
+      .i_row_cmd  (row_cmd),
+      .i_col_cmd  (col_cmd),
+      .o_act_ok   (act_ok),
+      .o_pre_ok   (pre_ok),
+      .o_rd_ok    (rd_ok),
+      .o_wr_ok    (wr_ok),
+      .o_rank_ok  (rank_ok),
+      .o_ph0_busy (ph0_busy),
+      .o_open     (ref_open),
+      .o_row      (ref_row),
+      .o_errors   (ref_errors)
+    );
+  end else begin : g_ref_d4
+    assign ph0_busy = 1'b0;
+    sched_tim_ref #(
+      .CFG (CFG),
+      .NAME(NAME)
+    ) u_ref (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_tim     (cfg.tim),
+      .i_dfi     (cfg.dfi),
+      .i_row_cmd (row_cmd),
+      .i_col_cmd (col_cmd),
+      .o_act_ok  (act_ok),
+      .o_pre_ok  (pre_ok),
+      .o_rd_ok   (rd_ok),
+      .o_wr_ok   (wr_ok),
+      .o_rank_ok (rank_ok),
+      .o_open    (ref_open),
+      .o_row     (ref_row),
+      .o_errors  (ref_errors)
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Entry model and stimulus
@@ -370,19 +402,33 @@ module sched_env
     if (errors <= 20) $display("%s ERROR cycle %0d: %s", NAME, cyc, msg);
   endfunction
 
+  // DDR5: the controller line address of a subchannel-1 line, [31] = 1, [30:25] the global bank
+  // index, row R16..R0 in [23:7] (the DDR5 page, "Controller line address and commands")
   function automatic line_addr_t rand_addr();
     line_addr_t a;
-    a      = '0;
-    a.rank = RANK_W'($urandom_range(NR - 1));
-    a.bg   = BG_W'($urandom_range(NUM_BG - 1));
-    a.ba   = BA_W'($urandom_range(NUM_BA - 1));
-    a.row  = ROW_W'($urandom_range(3));   // four rows per bank: hits and conflicts
-    a.col  = 7'($urandom_range(127));
+    a = '0;
+    if (CFG.PROTO == PROTO_DDR5) begin
+      logic [GBANK_W-1:0] b;
+      b                    = GBANK_W'($urandom_range(NB - 1));
+      {a.rank, a.bg, a.ba} = b;
+      a.rsvd               = 1'b1;
+    end else begin
+      a.rank = RANK_W'($urandom_range(NR - 1));
+      a.bg   = BG_W'($urandom_range(NUM_BG - 1));
+      a.ba   = BA_W'($urandom_range(NUM_BA - 1));
+    end
+    a.row = ROW_W'($urandom_range(3));   // four rows per bank: hits and conflicts
+    a.col = 7'($urandom_range(127));
     return a;
   endfunction
 
+  // Global bank index of a line and its rank (DDR5: 32 banks per rank)
   function automatic int unsigned gb(input line_addr_t a);
-    return int'(a.rank) * BANKS_PER_RANK + int'(a.bg) * NUM_BA + int'(a.ba);
+    return int'({a.rank, a.bg, a.ba});
+  endfunction
+
+  function automatic int unsigned rank_of(input line_addr_t a);
+    return gb(a) / ((CFG.PROTO == PROTO_DDR5) ? 32 : 16);
   endfunction
 
   // Inserts, read returns, maintenance and halt, driven on the falling edge
@@ -419,8 +465,14 @@ module sched_env
         mnt_cmd[MNT_REFRESH]        = '0;
         mnt_cmd[MNT_REFRESH].valid  = 1'b1;
         mnt_cmd[MNT_REFRESH].cmd    = CMD_REF;
-        mnt_cmd[MNT_REFRESH].rank   = RANK_W'(mnt_rank);
-        mnt_urgent[MNT_REFRESH]     = ($urandom_range(3) == 0);
+        if (CFG.PROTO == PROTO_DDR5) begin
+          // A rank command names bank 0 of its rank
+          {mnt_cmd[MNT_REFRESH].rank, mnt_cmd[MNT_REFRESH].bg, mnt_cmd[MNT_REFRESH].ba} =
+              GBANK_W'(mnt_rank * 32);
+        end else begin
+          mnt_cmd[MNT_REFRESH].rank = RANK_W'(mnt_rank);
+        end
+        mnt_urgent[MNT_REFRESH] = ($urandom_range(3) == 0);
       end
       // Halt windows
       if (halt_left > 0) begin
@@ -462,13 +514,16 @@ module sched_env
       if (mnt_ack[MNT_REFRESH]) mnt_valid[MNT_REFRESH] = 1'b0;
       // Refresh windows of the reference: REF to REF + tRFC
       if (row_cmd.valid && (row_cmd.cmd == CMD_REF)) begin
-        ref_end[row_cmd.rank] = cyc + (longint'(cfg.tim.rfc) + 3) / 4;
+        line_addr_t ra;
+        ra = '0;
+        {ra.rank, ra.bg, ra.ba} = {row_cmd.rank, row_cmd.bg, row_cmd.ba};
+        ref_end[rank_of(ra)] = cyc + (longint'(cfg.tim.rfc) + 3) / 4;
       end
       for (int i = 0; i < RD; i++) begin
-        if (rq_m[i].valid && (ref_end[rq_m[i].addr.rank] > cyc)) rq_m[i].ref_excl++;
+        if (rq_m[i].valid && (ref_end[rank_of(rq_m[i].addr)] > cyc)) rq_m[i].ref_excl++;
       end
       for (int i = 0; i < WD; i++) begin
-        if (wq_m[i].valid && (ref_end[wq_m[i].addr.rank] > cyc)) wq_m[i].ref_excl++;
+        if (wq_m[i].valid && (ref_end[rank_of(wq_m[i].addr)] > cyc)) wq_m[i].ref_excl++;
       end
       // Halt: no queue command in the cycle after a halt cycle
       if (halt_d && (col_cmd.valid || (row_cmd.valid && ((row_cmd.cmd == CMD_ACT) ||
