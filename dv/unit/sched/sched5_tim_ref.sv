@@ -121,6 +121,12 @@ module sched5_tim_ref
     r = b / BPR;
     g = (b % BPR) / 4;
     e = t_act[b] + v(i_tim.rcd);
+    // A read may be an RDA, whose internal precharge must not start inside the write recovery
+    // of the bank: the DDR5 timing engine answers RD and RDA alike and holds every read of the
+    // bank until WR + CWL + BL + tWR - tRTP (doc/units/timing_ddr5.rst)
+    if (!is_wr) begin
+      e = mx(e, t_wr[b] + wr_rec() - v(i_tim.rtp));
+    end
     for (int q = 0; q < NR; q++) begin
       if (q == r) begin
         for (int k = 0; k < NG; k++) begin
