@@ -424,6 +424,26 @@ within 8 cycles), the starvation bound (with a cap below 1,000, no wait from ins
 column command, less the rank's refresh cycles, above the cap plus 64 cycles) and that every
 request is served by the end of the drain.
 
+DDR5 run (``dv/unit/sched5``, ``tb_sched5``; seed 1 in the CI tier, seeds 2 to 8 in the full
+list): ``sched_env`` with ``CFG_SERVER_DDR5_CTRL`` (one subchannel: two ranks of 32 banks in 8
+bank groups, 32-entry queues, 4,000 requests), random lines over all 64 global banks with bit 31
+set (the subchannel bit, which the column command must carry), REF requests naming bank 0 of
+their rank, the same settings per seed (gear-down drawn as at DDR4: the scheduler must ignore
+it) and ``tRFC`` shortened to 120 nCK. ``sched5_tim_ref`` replaces ``sched_tim_ref``: written
+from the DDR5 rules and the DDR5 page, not from the scheduler, with the test plan's DDR5-3200
+timing set, it plays the DDR5 timing engine (per global bank ACT, PRE, RD, WR; per rank REF and
+PREA, every other rank class blocked, as the channel maps them; 5 % of the legal answers
+blocked) and the DFI command stage's phase-0 flag (``i_ph0_busy``, set in the cycle after a
+two-cycle command on phase 3), and checks every command: bank state and open row, rank
+commands only REF and PREA and only as bank 0 of a rank, every DDR5 timing rule against all
+earlier commands (tRCD, tRP, tRAS, tRC, tRTP, write recovery, tCCD_S/L, tCCD_S/L_WR, tWTR_S/L,
+read-to-write, rank switches, tRRD_S/L, tFAW, tPPD, tRFC, an RDA's auto-precharge outside the
+write recovery), the answer it gave, and the CA placement (ACT and the column commands on two
+phases, PRE, PREA and REF on one, the two slots' windows disjoint, phase 0 free after a
+two-cycle command on phase 3). The checks of ``sched_env`` (entries, addresses, age, halt, work
+conservation, starvation bound of the cap plus 64 cycles, drain) apply unchanged, with the rank
+of an entry taken as its global bank index divided by 32.
+
 What was run
 ============
 

@@ -11,7 +11,8 @@
 // bank. The picks give entry and bank indices; the addresses are read by index after the
 // output register (ard_sched_out). Batching with watermarks and minimum batch sizes, open /
 // closed / adaptive page policy, gear-down, read-return credits, maintenance drain
-// (ard_sched_mnt), refresh windows for the queues' wait counters (ard_sched_rfw).
+// (ard_sched_mnt), refresh windows for the queues' wait counters (ard_sched_rfw). CFG.PROTO:
+// at DDR5, two-phase commands in disjoint windows, the DDR5 in-flight floors, no gear-down.
 // Latency: queue view and timing answers of cycle c to o_row_cmd / o_col_cmd in cycle c+2.
 // Handshakes: maintenance requests valid/ack (ack pulses when the command is in o_row_cmd);
 // queue updates and broadcasts are pulses aligned with o_row_cmd / o_col_cmd; the row-hit event
