@@ -378,8 +378,8 @@ placement, so the scheduler places by its own flop and uses the input only in as
 of both slots is free; it can be clear where the scheduler's is set, when the command integrity
 monitor blocked the phase-3 command). At DDR4 the input is tied to 0 (asserted).
 The extra logic (a one-bit floor and a 3-bit window compare on the chosen phases) sits after
-the picks in the row/column selection, like the DDR4 same-phase move; at DDR4 it is not
-generated, so the DDR4 timing paths are unchanged (no synthesis was run on either form).
+the picks in the row/column selection, like the DDR4 same-phase move; at DDR4 it is constant
+and drops out (no synthesis was run on either form).
 
 One burst per cycle. What counts in lines, not in cycles, is unchanged: read-return credits
 (one per RD or RDA, one line in the read return path), the minimum batch sizes and the 8-command
@@ -447,6 +447,29 @@ of an entry taken as its global bank index divided by 32.
 What was run
 ============
 
+On the tree that makes the scheduler and the queues take the bank organization from the
+configuration and adds the DDR5 placement (``2ade795``; the later commits of this change touch
+only the DDR5 bench's reference, comments and pages):
+
+* ``make lint-verilator-server_rdimm``, ``make lint-verilator-automotive_x8``, ``make
+  lint-slang-server_rdimm``, ``make lint-slang-automotive_x8``, ``make lint-format``: pass.
+  Verilator ``-Wall`` on the DDR5 bench's top (``tb_sched5``, the scheduler and queues at
+  ``CFG_SERVER_DDR5_CTRL``): no finding in ``rtl/sched`` or ``rtl/queue``. (No server-ddr5
+  top level exists yet, so no ``make lint-*-server_ddr5``.)
+* ``make elab`` (yosys, both DDR4 configurations): pass. ``sby -f ard_sched.sby`` (credits, the
+  formal wrapper with the two new inputs): proof passes.
+* ``dv/run_tests.py --build build/t --jobs 2 --build-jobs 2 --only top.server_rdimm.perf_``:
+  ``PERF`` lines sequential 99.62 %, 2:1 with write CRC 76.99 %, random two-rank 85.26 %, idle
+  row-hit read 10 cycles, corrected line 18 cycles, largest queue wait 286 cycles (reads 242,
+  writes 286; ``perf_starve`` fails as listed in the known issues): every figure the same as
+  before the change (README, "Measured results"), and the ``PERF-INFO`` command counts of the
+  runs (for example ``perf_seq`` 22,184 RDs and 176 ACTs in 26,014 cycles) likewise.
+  ``--only top.server_rdimm.rand_mix`` (seeds 1 and 7) and ``--only top.automotive_x8.smoke``:
+  pass.
+
+Earlier runs
+------------
+
 On tree ``e69c2bc`` (the scheduler and queue files unchanged since the run below):
 
 * ``dv/run_tests.py --only top.server_rdimm.perf_starve`` (default ``-O1`` build): fails as
@@ -513,6 +536,16 @@ other scheduler test passed on both configurations.
 Not yet built, simplified, risks
 ================================
 
+* DDR5: no top level or channel of server-ddr5 runs the scheduler yet; the DDR5 branch is
+  checked by the unit bench's DDR5 run only, against its own reference timing engine, not the
+  DDR5 timing engine of the channel, the DDR5 DFI command stage or the monitor's DDR5 rules.
+  Neither form was synthesized after this change (the DDR4 form has the same behaviour; its
+  logic is written over the global bank index now, and its timing was not measured again). The admission limit per data-bus cycle of a line and the starvation
+  behaviour at DDR5 are not measured against the server-ddr5 targets.
+* DDR5: ``i_ph0_busy`` is checked, not used for placement (the scheduler's own flop decides);
+  a phase-0 command that some other source adds at the channel (the DFI sequencer's MPR read
+  joins the column slot on phase 0 when the scheduler's slots are empty) is not covered by the
+  scheduler's flop and must itself avoid phase 0 after a phase-3 command.
 * The starvation target (160 cycles with a cap of 128, ``perf_starve``) is missed: 286 cycles.
   The mechanism is in "Starvation bound under full load" (from a trace); the remedy outlined
   there is not built.
