@@ -467,6 +467,18 @@ only the DDR5 bench's reference, comments and pages):
   ``--only top.server_rdimm.rand_mix`` (seeds 1 and 7) and ``--only top.automotive_x8.smoke``:
   pass.
 
+On ``c11fa34`` (the DDR5 bench's reference with the RDA rule in its read answers):
+
+* ``dv/run_tests.py --build build/u --jobs 2 --build-jobs 2 --only unit.sched5`` (seeds 1 to 8):
+  no placement, DDR5 timing, bank-state, rank-command, address, age, halt, work-conservation or
+  drain error on any seed; seeds 1, 2, 4, 5, 7 and 8 pass; seeds 3 and 6 (cap 48) exceed the
+  bench's starvation bound of the cap plus 64 cycles (largest waits 124 and 145 cycles; listed
+  in the known issues). Largest waits: cap 48: 112, 124, 145, 111 cycles (seeds 1, 3, 6, 8); cap
+  128: 170 and 165 (seeds 4, 5); cap 4,000: 339 and 335 (seeds 2, 7). The run before the
+  reference took the RDA rule into its answers flagged RDAs inside a write recovery that its own
+  answers had allowed (a gap of the reference, not of the scheduler: the DDR5 timing engine
+  answers RD and RDA alike, doc/units/timing_ddr5.rst).
+
 Earlier runs
 ------------
 
