@@ -125,6 +125,9 @@ which at DDR5 holds bank-index bits. The row compare of the tags stays 18 bits (
 17 bits with bit 24 zero). Nothing in the queues counts data cycles: a BL16 line of DDR5 is one
 entry, one issue and one retire like a BL8 line. Bit 31 of the line address (the subchannel at
 server-ddr5) is stored with the entry and read out with it; the queues do not interpret it.
+Both queues run at ``CFG_SERVER_DDR5_CTRL`` (32 entries each, 64 banks of two ranks) under the
+scheduler in the DDR5 run of the scheduler's unit bench (``unit.sched5``, doc/units/sched.rst,
+"Unit testbench" and "What was run").
 
 RMW requests
 ============
