@@ -478,6 +478,11 @@ On ``c11fa34`` (the DDR5 bench's reference with the RDA rule in its read answers
   reference took the RDA rule into its answers flagged RDAs inside a write recovery that its own
   answers had allowed (a gap of the reference, not of the scheduler: the DDR5 timing engine
   answers RD and RDA alike, doc/units/timing_ddr5.rst).
+* ``dv/run_tests.py --build build/u --jobs 2 --build-jobs 2 --only unit.sched.`` (the DDR4
+  bench, seeds 1 to 4, both configurations, with the changed ``sched_env``): all pass with the
+  same figures as before the change (largest waits server-rdimm 111 cycles with a cap of 48,
+  seeds 1 and 3, 160 with a cap of 128, seed 4; automotive-x8 105 cycles with a cap of 48, seed
+  2).
 
 Earlier runs
 ------------
