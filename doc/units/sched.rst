@@ -486,10 +486,11 @@ On ``c11fa34`` (the DDR5 bench's reference with the RDA rule in its read answers
 * Planted faults in a copy of the tree (``c11fa34``) with the scheduler's own DDR5 assertions
   removed, so that only the bench's reference judges, each selected by a plusarg of that copy,
   ``tb_sched5`` seed 1: the window overlap test reduced to equal first phases (the DDR4 rule)
-  fails with the reference's overlap errors (288 errors, the first in cycle 70: a row command on
-  phases 0-1 against a column command on 1-2); the phase-0 floor after a phase-3 command
-  removed fails with "phase 0 used after a two-cycle command on phase 3" (315 errors, the
-  first in cycle 61). The unchanged copy passes seed 1.
+  fails with the reference's overlap errors (288 errors in all, starvation misses included;
+  the first in cycle 70: a row command on phases 0-1 against a column command on 1-2); the
+  phase-0 floor after a phase-3 command removed fails with "phase 0 used after a two-cycle
+  command on phase 3" (315 errors in all, the first in cycle 61). The unchanged copy passes
+  seed 1.
 
 Earlier runs
 ------------
