@@ -565,7 +565,8 @@ Not yet built, simplified, risks
   checked by the unit bench's DDR5 run only, against its own reference timing engine, not the
   DDR5 timing engine of the channel, the DDR5 DFI command stage or the monitor's DDR5 rules.
   Neither form was synthesized after this change (the DDR4 form has the same behaviour; its
-  logic is written over the global bank index now, and its timing was not measured again). The admission limit per data-bus cycle of a line and the starvation
+  logic is written over the global bank index now, and its timing was not measured
+  again). The admission limit per data-bus cycle of a line and the starvation
   behaviour at DDR5 are not measured against the server-ddr5 targets.
 * DDR5: ``i_ph0_busy`` is checked, not used for placement (the scheduler's own flop decides);
   a phase-0 command that some other source adds at the channel (the DFI sequencer's MPR read
