@@ -137,6 +137,8 @@ rtl/cim/ard_cim_ddr5_tcopy.sv
 rtl/cim/ard_cim_ddr5_state.sv
 rtl/cim/ard_cim_ddr5_check.sv
 rtl/cim/ard_cim_ddr5.sv
+rtl/cim/ard_cim_ddr5_wrap.sv
+rtl/cim/ard_cim_rules.sv
 rtl/wrpath/ard_wrpath_wdata_ddr5.sv
 rtl/rdret/ard_rdret_cap_ddr5.sv
 rtl/rdret/ard_rdret_dec_ddr5.sv

@@ -26,6 +26,10 @@ port                        dir  meaning
                                  copy; ``INJ_CTRL`` and ``CIM_INJ_SEL`` writes restart the
                                  injection count.
 ``i_ureg_addr``             in   address of the register read in progress
+``i_cfg``                   in   the register file's values (``csr_cfg_t``); read at DDR5 only
+                                 (the DDR5 timing set and three values of the recovery, see
+                                 "DDR5"); its default value (zero) serves the DDR4
+                                 instantiations that leave it open
 ``o_reg_rdata``             out  read data of the monitor's registers, zero for other addresses
                                  (combinational)
 ``i_inject``                in   ``INJ_CTRL`` of the register file (enable, once, kind)
@@ -65,21 +69,26 @@ on, and the two commands of one cycle are checked against each other in phase or
 Structure
 =========
 
-==================  ===========================================================================
-module              function
-==================  ===========================================================================
-``ard_cim``         registers of the unit, violation record, counters, faults; instances below
-``ard_cim_tcopy``   copy of the timing, DFI and scheduler registers with one parity bit per
-                    register word; derived delay set (registered)
-``ard_cim_inj``     diagnostic injection in front of the checks (field change, early phase,
-                    CA parity inversion, timing-copy parity flip)
-``ard_cim_check``   the rules on the two commands of a cycle, the pair rules, blocking
-``ard_cim_state``   shadow bank and rank state: per bank open/row and counters, per bank group
-                    and per rank counters, power-down and self-refresh flags
-``ard_cim_cnt``     one counter: nCK until its constraint is met, with the rule that set it
-``ard_cim_hist``    16-entry command history of the replay
-``ard_cim_rec``     ALERT_n pulse measurement and the recovery sequence
-==================  ===========================================================================
+======================  =======================================================================
+module                  function
+======================  =======================================================================
+``ard_cim``             registers of the unit, status, counters, faults; instances below
+``ard_cim_inj``         diagnostic injection in front of the checks (field change, early phase,
+                        CA parity inversion, timing-copy parity flip)
+``ard_cim_rules``       the protocol's rules by ``CFG.PROTO``: at DDR4 ``ard_cim_tcopy``,
+                        ``ard_cim_check`` and ``ard_cim_state``, at DDR5 ``ard_cim_ddr5_wrap``;
+                        the violation record of the cycle; the values the recovery reads
+``ard_cim_tcopy``       DDR4: copy of the timing, DFI and scheduler registers with one parity
+                        bit per register word; derived delay set (registered)
+``ard_cim_check``       DDR4: the rules on the two commands of a cycle, the pair rules, blocking
+``ard_cim_state``       DDR4: shadow bank and rank state: per bank open/row and counters, per
+                        bank group and per rank counters, power-down and self-refresh flags
+``ard_cim_ddr5_wrap``   DDR5: the DDR5 rules (``ard_cim_ddr5``, ``doc/units/cim_ddr5.rst``) on
+                        the generic commands, the copy of the recovery's values ("DDR5")
+``ard_cim_cnt``         one counter: nCK until its constraint is met, with the rule that set it
+``ard_cim_hist``        16-entry command history of the replay
+``ard_cim_rec``         ALERT_n pulse measurement and the recovery sequence
+======================  =======================================================================
 
 Pipeline and latency
 ====================
@@ -651,6 +660,138 @@ The count starts in the cycle after the write (when the registers hold the writt
 a command of that cycle is the first after the restart. With "once", one injection per
 restart; otherwise every *n*-th command. ``CIM_STATUS[9]`` records
 that an injection was applied.
+
+DDR5
+====
+
+At server-ddr5 (``CFG.PROTO`` = ``PROTO_DDR5``, one ``ard_cim`` per subchannel) the monitor has
+the same ports, registers, history and recovery; its rules, shadow state and timing copy are
+those of the DDR5 rules unit ``ard_cim_ddr5`` (``doc/units/cim_ddr5.rst``), instantiated by
+``ard_cim_ddr5_wrap`` in place of ``ard_cim_tcopy``, ``ard_cim_check`` and ``ard_cim_state``.
+
+Commands. The inputs and outputs stay the controller's ``row_cmd_t`` and ``col_cmd_t`` with the
+bank named by the global bank index across {rank, bg, ba}, a rank command naming bank 0 of its
+rank (DDR5 page, "Controller line address and commands at server-ddr5"). The commands after the
+injection are converted with ``d5_row_of`` and ``d5_col_of``; the final commands are the
+generic ones with ``valid`` taken from the DDR5 rules' final commands, so a blocked command
+leaves as a deselect and ``ard_dfi_cmd_ddr5`` converts the rest. A blocked ACT leaves the
+DDR5 shadow state unchanged, so a column command to its bank on a later phase of the cycle, or
+in a later cycle, finds the bank closed and is blocked as ``RULE5_COL_CLOSED`` (checked by the
+bench below in both cases). A command with no DDR5 form (ZQCS, ZQCL, PDE, PDX, SRE, SRX, a RD or
+WR code in the row slot, a row code in the column slot) never reaches the bus whatever the
+blocking, since the DDR5 command stage cannot send it; with checking on it is flagged as
+``RULE5_CMD_CODE`` and counts as a blocked command (``CIM_BLOCK_COUNT``, ``CIM_STATUS[1]``,
+a recovery: the scheduler holds it as issued), with checking off it is dropped unflagged. Such
+a row command is not recorded in the history, so a replay never sends it again.
+
+Timing copy. ``ard_cim_ddr5``'s parity-protected copy of ``d5_tim_cfg_t`` (reset
+``D5_TIM_3200``) takes the whole set from ``i_cfg.d5_tim`` in every cycle with a register write
+for which ``d5_tim_hit`` holds (the register file changes ``i_cfg`` at the edge that starts the
+write pulse, so the copy takes the written value). The DDR4 timing, preamble, refresh and
+scheduler registers enter no DDR5 rule. Beside it, ``ard_cim_ddr5_wrap`` keeps the three
+values that the recovery reads, each with an even-parity bit, taken from ``i_cfg`` at a write
+to its register: ``tphy_wrlat`` (``DFI_TPHY_WRLAT``), ``rank_en`` (``DFI_CTRL``, also the DDR5
+rules' populated ranks) and ``wr_retire_dly`` (``SCHED_RETIRE``); reset values those of
+``csr_cfg_default``. A parity error of either copy sets ``CIM_STATUS[2]`` and pulses
+``tim_copy_par`` (once per word that turns bad); rewriting the word's register clears it. Unlike
+the DDR4 copy, which decodes the register write stream itself, the DDR5 copies take the
+register file's values: a fault of the register file's own flops after the write reaches the
+copy only with the next write of that register.
+
+Register view. ``CIM_CTRL[0]`` checking, ``[1]`` blocking and ``[2]`` recovery off keep their
+meaning; ``[3]`` (flag a PRE to an idle bank) has no DDR5 rule and no effect. ``CIM_STATUS``,
+``CIM_VIOL_COUNT``, ``CIM_BLOCK_COUNT``, ``CIM_STATE``, ``CIM_ALERT_WIN``, the injection and the
+alert and replay registers keep their meaning. The record:
+
+=====================  ========================================================================
+field                  content at DDR5
+=====================  ========================================================================
+``CIM_VIOL_INFO[3:0]`` the command's generic code (``cmd_e``: ACT, PRE for PREpb, PREA for
+                       PREab, REF for REFab, MRS for MRW, RD, RDA, WR, WRA; a command with no
+                       DDR5 form its own code)
+``[11:4]``             the DDR5 rule code (``cim5_rule_e``, ``doc/units/cim_ddr5.rst``, "Rules")
+``[13:12]``            rank (0 or 1)
+``[19:16]``            0 (the DDR4 bank field)
+``[21:20]``, ``[22]``, phase, column slot, blocked, valid (as at DDR4)
+``[23]``, ``[31]``
+``[28:24]``            bank of the rank {BG2..BG0, BA1..BA0} (``VI_D5_BANK_LSB``)
+``CIM_VIOL_ADDR``      the controller line address (DDR5 page): a column command's line
+                       address; for a row command the global bank index in bits 30:25 and the
+                       command's row field in 24:7 (ACT: the row; MRW: OP, MRA and CW)
+=====================  ========================================================================
+
+Injection. ``INJ_CTRL`` and ``CIM_INJ_SEL`` / ``CIM_INJ_XOR`` work on the generic commands in
+front of the conversion. Monitor rule: the fields are those of ``row_cmd_t`` / ``col_cmd_t``, so
+BA changes the bank, BG bits 1:0 of the bank group, and RANK the top two bits of the global
+bank index (pattern bit 1 the rank, bit 0 bank-group bit 2); a code change to a kind with no
+DDR5 form is flagged as ``RULE5_CMD_CODE``. CA parity: ``o_par_inv`` marks the command's first
+phase for ``ard_dfi_cmd_ddr5`` (``i_par_inv``). Timing-copy parity: ``CIM_INJ_XOR[5:0]`` 0 to 27
+names the words of the DDR5 copy in the field order of ``d5_tim_cfg_t`` (``cl`` first, 27 the
+two preamble flags), 28 ``tphy_wrlat``, 29 ``rank_en``, 30 ``wr_retire_dly``.
+
+Recovery. The sequence of "Recovery" runs unchanged, with these DDR5 values:
+
+* PREA of every populated rank, as the rank command ``CMD_PREA`` naming bank 0 of the rank
+  (``rank_gb(CFG, r)``), which the channel sends as PREab; no rank is skipped for power-down,
+  self-refresh or MPR mode (the DDR5 channel issues none).
+* tRP: the DDR5 rules do not check REFab or MRW after a precharge, so the recovery itself
+  waits, after the cycle of the last PREA's acknowledge, ceil((tRP + 3) / 4) cycles (tRP of the
+  DDR5 copy) before the first request of the replay: issued on phase 0 of the next cycle at the
+  earliest, that request is at least tRP after the PREA on any phase. At DDR4 the wait is 0, as
+  before: the DDR4 rules check tRP before REF and MRS themselves.
+* Drain: 4 + (``tphy_wrlat`` + 12) / 4 cycles, the BL16 burst holding 8 phases (at DDR4 + 8,
+  the 10-beat burst).
+* Replay of the window: WR/WRA re-pended (the scheduler sends a fresh ACT where the bank is
+  closed), REF (REFab) and MRS (MRW) re-issued, in the original order; reads are retried by the
+  read return path as at DDR4.
+* Alert window and pulse class: the registers and reset values of DDR4 ("Alert window"). They are
+  not derived for the DDR5 registering clock driver's CA parity timing; software sets
+  ``CIM_ALERT_WIN`` and ``SCHED_RETIRE`` for it.
+
+Inactive at DDR5 (no DDR5 command or rule): MPR mode (``i_col_seq`` only keeps the sequencer's
+column command out of the history, ``i_seq_hold`` has no use), tMOD before power-down entry, the
+power-down, self-refresh and refresh-around-self-refresh rules, gear-down, the PRE-to-idle flag.
+DDR5 write CRC is not in this release: there is no write-CRC re-issue, and an ALERT_n pulse
+shorter than ``CIM_ALERT_WIN[23:16]`` is still classed and counted as a write-CRC alert and
+recovered with the write-CRC window.
+
+Unit bench ``unit.cim5_rec`` (``dv/unit/cim5_rec``, top ``tb_cim5_rec``, classes
+``cim5r_tb_conv`` and ``cim5r_tb_rec_ref``; it reuses the DDR5 rules bench's reference
+``cim5_tb_ref`` and generator ``cim5_tb_gen``): ``ard_cim`` at ``CFG_SERVER_DDR5_CTRL`` driven
+with generic commands by a bench that plays the scheduler (it answers the recovery's requests on
+the first legal phase and sends nothing while issue is halted, but the command already in its
+output in the cycle after a block). The conversion to the generic commands is the bench's own,
+from the DDR5 page. The recovery reference is written from "Recovery" and "Alert window" above
+and the architecture page (section 6, "Recovery"): a 16-entry history of WR/WRA, REF and MRS
+with cycle and blocked flag, lost entries (overwritten, or re-issued while the history is
+frozen), the expected replay (blocked entries, and for an alert the entries from the cycle in
+which ALERT_n is seen low, one cycle after the pins, minus the window of the pulse class) and
+the expected replay gap. Sections per seed: blocking and flag-only with planted violations of
+the 25 rules the generator plants with commands that have a generic form (RANK and CMD_CODE are
+planted by directed steps), commands with no DDR5 form, dependents of blocked ACTs in the same
+and in the next cycle; ALERT_n pulses of both classes under legal traffic; checking off; CA
+parity, illegal-command (an ACT changed into a row-slot RD) and copy-parity injection (every
+recovery word and random DDR5 timing words); rank 1 taken out of ``rank_en``. Checked every
+cycle: both final commands, ``o_irq_cim`` and ``fault_cim_viol``, ``o_par_inv``,
+``CIM_STATUS`` [0], [1] and [8], ``CIM_VIOL_INFO``, ``CIM_VIOL_ADDR``, ``CIM_VIOL_COUNT``,
+``CIM_BLOCK_COUNT``, the write-retire hold during a recovery; per recovery: the halt from the
+trigger's cycle, one PREA request per populated rank in rank order naming bank 0 of the rank,
+none before ALERT_n has risen, the replay in order, every re-issue at least tRP after its rank's
+PREA, the gap fault, ``REPLAY_COUNT``, ``ALERT_COUNT``, ``REPLAY_WR_COUNT``,
+``REPLAY_MNT_COUNT`` and ``o_irq_alert``.
+
+Runs on the tree of the commit that adds this section (``python3 dv/run_tests.py --build
+build/u --jobs 2 --build-jobs 2 --only unit.cim5``, through the machine's slot tool):
+``unit.cim5_rec`` seeds 1, 2 and 3 pass (about 31 CPU s each; 220,643 to 222,769 checks; 216
+to 240 commands with no DDR5 form; 3 to 5 dependents in the same cycle and 4 to 9 in the next
+cycle; 18 to 26 recoveries by an alert and 245 to 283 by a block; 3 CA parity inversions, 8
+copy-parity flips, 2 illegal-command and 3 rank injections per seed); ``unit.cim5`` seeds 1 to
+3 pass with the same counts as before the two new ports of ``ard_cim_ddr5`` (27, 76 and 117
+pair plants). Lint: ``make lint-verilator-server_rdimm``, ``lint-verilator-automotive_x8``,
+``lint-slang-server_rdimm``, ``lint-slang-automotive_x8`` and ``lint-format`` are clean, and
+Verilator -Wall and slang on a scratch wrapper of ``ard_cim`` at ``CFG_SERVER_DDR5_CTRL``
+(outside the project: there is no server-ddr5 lint target in this tree) report nothing in
+``rtl/cim``.
 
 Verification
 ============

@@ -34,6 +34,10 @@ port                        dir  meaning
 ``o_viol``                  out  report of the cycle: valid, slot, blocked, command, rule,
                                  rank, bank group, bank, phase of the violation on the earlier
                                  phase of the two (the row command when both share a phase)
+``o_dly``                   out  the derived delays of the copy (registered); ``ard_cim``
+                                 reads tRP for the recovery's wait after PREab
+``o_par_err``               out  a word of the copy fails its parity (level, until the word is
+                                 written again)
 ``i_st_clr``                in   clears the status bits and re-arms the record (a new event
                                  in the same cycle wins)
 ``o_st_viol``, ``o_st_blocked``, out sticky status: a violation, a blocked command, a violation
@@ -47,8 +51,10 @@ port                        dir  meaning
 ==========================  ===  =============================================================
 
 The status, record and counters are the values that the DDR4 monitor keeps in CIM_STATUS,
-CIM_VIOL_INFO, CIM_VIOL_COUNT and CIM_BLOCK_COUNT; their DDR5 register addresses are not
-assigned yet, so they are ports. A command on phase *q* of cycle *c* is at nCK 4 *c* + *q*;
+CIM_VIOL_INFO, CIM_VIOL_COUNT and CIM_BLOCK_COUNT. In the controller ``ard_cim`` instantiates
+this unit at server-ddr5 (through ``ard_cim_ddr5_wrap``) and keeps the status, record and
+counters in its own registers from the verdicts, so these ports are left open there
+(``doc/units/cim.rst``, "DDR5"). A command on phase *q* of cycle *c* is at nCK 4 *c* + *q*;
 every time counts from the nCK of a command's first cycle.
 
 Structure
@@ -182,11 +188,10 @@ Not built
   change no shadow state. The refresh fields of the timing set are copied and parity-checked
   only.
 * CA parity toward the registering clock driver is formed by the DFI command stage
-  (``ard_dfi_cmd_ddr5``); the DDR5 ALERT_n recovery, the command history and the replay of the
-  DDR4 monitor, and the monitor's command-field injection and CA parity inversion, are not
-  built for DDR5.
-* Register addresses of the DDR5 monitor; the timing copy takes the whole set on one pulse
-  (the DDR5 register map is a later step).
+  (``ard_dfi_cmd_ddr5``). The ALERT_n recovery, the command history, the replay, the
+  command-field injection, the CA parity inversion and the registers are those of ``ard_cim``,
+  which uses this unit at server-ddr5 (``doc/units/cim.rst``, "DDR5"); the timing copy takes
+  the whole set on one pulse, at every write to a DDR5 timing register.
 * The priority among several rules violated by one command is the RTL's; the unit bench plants
   single violations only, so it checks the priority only where one rule is violated.
 

@@ -5,6 +5,7 @@
 // blocking on, turns the command into a deselect; recovers from ALERT_n and from blocks (halt,
 // wait, PREA of every rank, re-pend the writes and re-issue REF/MRS/ZQ of the alert window from
 // a 16-entry command history); owns the CIM and alert registers; injects diagnostic faults.
+// The rules are the protocol's (ard_cim_rules: DDR4, or DDR5 on the generic commands).
 // Latency: i_row_cmd / i_col_cmd to o_row_cmd / o_col_cmd and o_par_inv is combinational (a
 // compare and a multiplexer in front of ard_dfi_cmd's output register); the shadow state of a
 // command is visible to the checks of the next cycle. Register writes take effect in the cycle
@@ -18,6 +19,7 @@ module ard_cim
   import ard_regs_map_pkg::*;
   import ard_cim_regs_pkg::*;
   import ard_cim_pkg::*;
+  import ard_ddr5_pkg::*;
 #(
   parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
@@ -30,6 +32,8 @@ module ard_cim
   input  reg_strb_t                     i_reg_wr_strb,
   input  reg_addr_t                     i_ureg_addr,
   output reg_data_t                     o_reg_rdata,     // zero outside this unit's addresses
+  // Register values of the register file (DDR5: the timing set and the recovery's values)
+  input  csr_cfg_t                      i_cfg = csr_cfg_t'(0),
   // Diagnostic injection settings of the register file (INJ_CTRL)
   input  inject_cfg_t                   i_inject,
   // Commands from the scheduler (its registered outputs)
@@ -124,54 +128,29 @@ module ard_cim
   assign inj_restart = inj_wr_r;
 
   // ---------------------------------------------------------------------------------------------
-  // Timing copy
+  // Injection, then the protocol's rules, shadow state and timing copy
   // ---------------------------------------------------------------------------------------------
-  // verilator lint_off UNUSEDSIGNAL
-  // (the copy holds whole registers, parity-checked; the recovery reads the write latency, the
-  // populated ranks and the write retire delay, the checks the derived delays)
-  dfi_cfg_t   cp_dfi;
-  sched_cfg_t cp_sched;
-  // verilator lint_on UNUSEDSIGNAL
-  cim_dly_t   cp_dly;
-  logic       cp_par_err;
-  logic       cp_par_new;
-  logic       flip_valid;
-  logic [5:0] flip_idx;
-
-  ard_cim_tcopy #(
-    .CFG(CFG)
-  ) u_tcopy (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_wr_valid  (i_reg_wr_valid),
-    .i_wr_addr   (i_reg_wr_addr),
-    .i_wr_data   (i_reg_wr_data),
-    .i_wr_strb   (i_reg_wr_strb),
-    .i_flip_valid(flip_valid),
-    .i_flip_idx  (flip_idx),
-    .o_dfi       (cp_dfi),
-    .o_sched     (cp_sched),
-    .o_dly       (cp_dly),
-    .o_par_err   (cp_par_err),
-    .o_par_new   (cp_par_new)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Injection, checks, shadow state
-  // ---------------------------------------------------------------------------------------------
-  row_cmd_t                        inj_row;
-  col_cmd_t                        inj_col;
-  logic                            inj_done;
-  bank_st_t [CFG.NUM_GBANKS-1:0]   st_bank;
-  bg_st_t   [NR-1:0][NUM_BG-1:0]   st_bg;
-  rank_st_t [NR-1:0]               st_rank;
-  logic                            row_viol;
-  rule_t                           row_rule;
-  logic                            col_viol;
-  rule_t                           col_rule;
-  row_cmd_t                        fin_row;
-  col_cmd_t                        fin_col;
-  col_cmd_t                        bus_col;
+  row_cmd_t             inj_row;
+  col_cmd_t             inj_col;
+  logic                 inj_done;
+  logic                 flip_valid;
+  logic [5:0]           flip_idx;
+  logic                 row_viol;
+  logic                 col_viol;
+  logic                 row_blk;
+  logic                 col_blk;
+  reg_data_t            vinfo_nxt;
+  line_addr_t           vaddr_nxt;
+  logic                 cp_par_err;
+  logic                 cp_par_new;
+  logic [TIM_W-1:0]     cp_tphy_wrlat;
+  logic [11:0]          cp_retire_dly;
+  logic [MAX_RANKS-1:0] cp_rank_en;
+  logic [7:0]           cp_prea_wait;
+  logic [NR-1:0]        rank_idle_pwr;
+  row_cmd_t             fin_row;
+  col_cmd_t             fin_col;
+  logic                 col_on_bus;
 
   ard_cim_inj #(
     .CFG(CFG)
@@ -192,40 +171,41 @@ module ard_cim
     .o_done      (inj_done)
   );
 
-  ard_cim_check #(
+  ard_cim_rules #(
     .CFG(CFG)
-  ) u_check (
-    .i_check_en   (ctrl_r[CIM_CTRL_CHECK_BIT]),
-    .i_block_en   (ctrl_r[CIM_CTRL_CHECK_BIT] && ctrl_r[CIM_CTRL_BLOCK_BIT]),
-    .i_pre_idle_en(ctrl_r[CIM_CTRL_PRE_IDLE_BIT]),
-    .i_rank_en    (cp_dfi.rank_en),
-    .i_dly        (cp_dly),
-    .i_bank       (st_bank),
-    .i_bg         (st_bg),
-    .i_rank       (st_rank),
-    .i_row        (inj_row),
-    .i_col        (inj_col),
-    .i_col_seq    (i_col_seq),
-    .o_row_viol   (row_viol),
-    .o_row_rule   (row_rule),
-    .o_col_viol   (col_viol),
-    .o_col_rule   (col_rule),
-    .o_row        (fin_row),
-    .o_col        (fin_col),
-    .o_col_bus    (bus_col)
-  );
-
-  ard_cim_state #(
-    .CFG(CFG)
-  ) u_state (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_dly  (cp_dly),
-    .i_row  (fin_row),
-    .i_col  (bus_col),
-    .o_bank (st_bank),
-    .o_bg   (st_bg),
-    .o_rank (st_rank)
+  ) u_rules (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_reg_wr_valid (i_reg_wr_valid),
+    .i_reg_wr_addr  (i_reg_wr_addr),
+    .i_reg_wr_data  (i_reg_wr_data),
+    .i_reg_wr_strb  (i_reg_wr_strb),
+    .i_cfg          (i_cfg),
+    .i_check_en     (ctrl_r[CIM_CTRL_CHECK_BIT]),
+    .i_block_en     (ctrl_r[CIM_CTRL_CHECK_BIT] && ctrl_r[CIM_CTRL_BLOCK_BIT]),
+    .i_pre_idle_en  (ctrl_r[CIM_CTRL_PRE_IDLE_BIT]),
+    .i_flip_valid   (flip_valid),
+    .i_flip_idx     (flip_idx),
+    .i_row          (inj_row),
+    .i_col          (inj_col),
+    .i_col_seq      (i_col_seq),
+    .i_seq_hold     (i_seq_hold),
+    .o_row          (fin_row),
+    .o_col          (fin_col),
+    .o_col_on_bus   (col_on_bus),
+    .o_row_viol     (row_viol),
+    .o_col_viol     (col_viol),
+    .o_row_blk      (row_blk),
+    .o_col_blk      (col_blk),
+    .o_vinfo        (vinfo_nxt),
+    .o_vaddr        (vaddr_nxt),
+    .o_par_err      (cp_par_err),
+    .o_par_new      (cp_par_new),
+    .o_tphy_wrlat   (cp_tphy_wrlat),
+    .o_retire_dly   (cp_retire_dly),
+    .o_rank_en      (cp_rank_en),
+    .o_rank_idle_pwr(rank_idle_pwr),
+    .o_prea_wait    (cp_prea_wait)
   );
 
   assign o_row_cmd = fin_row;
@@ -247,7 +227,6 @@ module ard_cim
   logic                  h_freeze;
   logic                  h_clear;
   logic                  h_lost_ack;
-  logic [NR-1:0]         rank_idle_pwr;
   logic                  rec_alert_start;
   logic                  rec_ca;
   logic                  rec_crc;
@@ -273,54 +252,35 @@ module ard_cim
     end else begin
       now_r       <= now_r + TS_W'(1);
       alert_low_r <= !(&i_dfi_alert_n);
-      block_r     <= (inj_row.valid && !fin_row.valid) || (inj_col.valid && !fin_col.valid);
-    end
-  end
-
-  // The recovery's PREA skips a rank in power-down, self-refresh or MPR mode (the standard
-  // allows no PREA in MPR mode, and the MPR rules keep every bank of such a rank closed). A
-  // rank in MPR mode for the DFI sequencer's MPR read is not skipped: its PREA waits for the
-  // read to end (MNT_RECOVERY is disabled while the sequencer holds the bus), so that the exit
-  // MRS is in the history before the replay takes its snapshot and the PREA finds the rank out
-  // of MPR mode. The hold is stretched by SEQ_HOLD_CYC cycles: the exit MRS reaches the shadow
-  // state up to two cycles after the sequencer's hold drops.
-  localparam int unsigned SEQ_HOLD_CYC = 4;
-  logic [SEQ_HOLD_CYC-1:0] seq_hold_r;
-  logic                    seq_hold_any;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seq_hold_r <= '0;
-    end else begin
-      seq_hold_r <= {seq_hold_r[SEQ_HOLD_CYC-2:0], i_seq_hold};
-    end
-  end
-  assign seq_hold_any = i_seq_hold || (seq_hold_r != '0);
-
-  always_comb begin
-    for (int r = 0; r < NR; r++) begin
-      rank_idle_pwr[r] = !st_rank[r].pd && !st_rank[r].sr && !(st_rank[r].mpr && !seq_hold_any);
+      block_r     <= row_blk || col_blk;
     end
   end
 
   // The DFI sequencer's MPR read is no data-path command: the history never records it, so a
   // replay cannot re-pend a write-queue entry for it (also when an injection turned it into a
   // WR).
+  // At DDR5 a row command with no DDR5 form (ZQCS, ZQCL and the other DDR4-only kinds) never
+  // reaches the DRAM and is never recorded: a replay would only send it again.
   col_cmd_t hist_col;
+  row_cmd_t hist_row;
 
   always_comb begin
     hist_col       = inj_col;
     hist_col.valid = inj_col.valid && !i_col_seq;
+    hist_row       = inj_row;
+    if (CFG.PROTO == PROTO_DDR5) begin
+      hist_row.valid = inj_row.valid && d5_row_of(inj_row).valid;
+    end
   end
 
   ard_cim_hist u_hist (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_now         (now_r),
-    .i_row         (inj_row),
+    .i_row         (hist_row),
     .i_row_on_bus  (fin_row.valid),
     .i_col         (hist_col),
-    .i_col_on_bus  (bus_col.valid),
+    .i_col_on_bus  (col_on_bus),
     .i_freeze      (h_freeze),
     .i_clear       (h_clear),
     .i_lost_ack    (h_lost_ack),
@@ -348,10 +308,11 @@ module ard_cim
     .i_timeout      (timeout_r),
     .i_limit        (limit_r),
     .i_quiet        (quiet_r),
-    .i_tphy_wrlat   (cp_dfi.tphy_wrlat),
-    .i_retire_dly   (cp_sched.wr_retire_dly),
-    .i_rank_en      (cp_dfi.rank_en),
+    .i_tphy_wrlat   (cp_tphy_wrlat),
+    .i_retire_dly   (cp_retire_dly),
+    .i_rank_en      (cp_rank_en),
     .i_rank_idle_pwr(rank_idle_pwr),
+    .i_prea_wait    (cp_prea_wait),
     .o_hist_idx     (h_idx),
     .i_ent          (h_ent),
     .i_oldest       (h_oldest),
@@ -394,40 +355,9 @@ module ard_cim
   logic [CIM_ST_NUM-1:0] status_clr;
   reg_data_t             vinfo_r;
   line_addr_t            vaddr_r;
-  reg_data_t             vinfo_nxt;
-  line_addr_t            vaddr_nxt;
   logic                  any_viol;
-  logic                  row_is_first;
 
-  always_comb begin
-    any_viol     = row_viol || col_viol;
-    // Record the violation of the earlier phase of the two
-    row_is_first = row_viol && (!col_viol || (inj_row.phase <= inj_col.phase));
-    vinfo_nxt    = '0;
-    vaddr_nxt    = '0;
-    if (row_is_first) begin
-      vinfo_nxt[VI_CMD_LSB+:4]     = inj_row.cmd;
-      vinfo_nxt[VI_RULE_LSB+:8]    = row_rule;
-      vinfo_nxt[VI_RANK_LSB+:2]    = inj_row.rank;
-      vinfo_nxt[VI_BANK_LSB+:4]    = {inj_row.bg, inj_row.ba};
-      vinfo_nxt[VI_PHASE_LSB+:2]   = inj_row.phase;
-      vinfo_nxt[VI_BLOCKED_BIT]    = !fin_row.valid;
-      vaddr_nxt.rank               = inj_row.rank;
-      vaddr_nxt.bg                 = inj_row.bg;
-      vaddr_nxt.ba                 = inj_row.ba;
-      vaddr_nxt.row                = inj_row.row;
-    end else begin
-      vinfo_nxt[VI_CMD_LSB+:4]     = inj_col.cmd;
-      vinfo_nxt[VI_RULE_LSB+:8]    = col_rule;
-      vinfo_nxt[VI_RANK_LSB+:2]    = inj_col.addr.rank;
-      vinfo_nxt[VI_BANK_LSB+:4]    = {inj_col.addr.bg, inj_col.addr.ba};
-      vinfo_nxt[VI_PHASE_LSB+:2]   = inj_col.phase;
-      vinfo_nxt[VI_COL_BIT]        = 1'b1;
-      vinfo_nxt[VI_BLOCKED_BIT]    = !fin_col.valid;
-      vaddr_nxt                    = inj_col.addr;
-    end
-    vinfo_nxt[VI_VALID_BIT] = 1'b1;
-  end
+  assign any_viol = row_viol || col_viol;
 
   always_comb begin
     status_set                       = '0;
@@ -554,31 +484,6 @@ module ard_cim
   assign o_fault_tim_copy_par = cp_par_new;
 
 `ifndef SYNTHESIS
-  // Every violation is printed (simulation only), so that a test log shows what was flagged.
-  always @(posedge i_clk) begin
-    if (i_rst_n && row_viol) begin
-      $display("%t ard_cim: row command %s rank %0d bank %0d phase %0d: rule %s%s", $time,
-               inj_row.cmd.name(), inj_row.rank, {inj_row.bg, inj_row.ba}, inj_row.phase,
-               row_rule.name(), fin_row.valid ? "" : ", blocked");
-    end
-    if (i_rst_n && col_viol) begin
-      $display("%t ard_cim: column command %s line %08h phase %0d: rule %s%s", $time,
-               inj_col.cmd.name(), inj_col.addr, inj_col.phase, col_rule.name(),
-               fin_col.valid ? "" : ", blocked");
-    end
-  end
-
-  // A blocked command never reaches the DFI, and a command is only blocked with blocking on.
-  a_block_only_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((inj_row.valid && !fin_row.valid) || (inj_col.valid && !fin_col.valid)) |->
-                   (ctrl_r[CIM_CTRL_CHECK_BIT] && ctrl_r[CIM_CTRL_BLOCK_BIT]));
-  a_row_block_flagged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (inj_row.valid && !fin_row.valid) |-> row_viol);
-  a_col_block_flagged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (inj_col.valid && !fin_col.valid) |-> col_viol);
   // Write re-pends and re-issues only inside a recovery, with queue commands halted.
   a_repend_halted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wq_repend_valid |-> o_halt);

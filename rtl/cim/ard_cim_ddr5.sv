@@ -45,6 +45,10 @@ module ard_cim_ddr5
   output logic                     o_col_viol,
   output rule5_t                   o_col_rule,
   output cim5_viol_t               o_viol,
+  // Derived delays of the timing copy (the recovery's wait after PREab) and its parity error
+  // (a level until the bad word is written again)
+  output cim5_dly_t                o_dly,
+  output logic                     o_par_err,
   // Status (sticky until i_st_clr), first-violation record, counters (saturating)
   input  logic                     i_st_clr,        // clears the status; re-arms the record
   output logic                     o_st_viol,       // a violation was flagged
@@ -128,6 +132,8 @@ module ard_cim_ddr5
 
   assign o_row_cmd = fin_row;
   assign o_col_cmd = fin_col;
+  assign o_dly     = dly;
+  assign o_par_err = par_err;
 
   // ---------------------------------------------------------------------------------------------
   // Report of the cycle: the violation on the earlier phase of the two

@@ -3,15 +3,15 @@
 // alert, a shorter one a write-CRC alert; a pulse longer than i_timeout is fatal) and runs the
 // recovery on an alert or a monitor block: halt the scheduler's queue commands, let the write
 // data in flight leave (DRAIN), wait for ALERT_n to rise (WAIT), PREA every populated rank
-// that is not in power-down or self-refresh through MNT_RECOVERY (PREA), then walk the command
-// history from its oldest entry (REPLAY, history frozen): a write of the alert window or a
-// blocked write goes back to pending in the write queue, a REF/MRS/ZQ of the window or a
-// blocked one is re-issued through MNT_RECOVERY, in the original order; then the history is
-// cleared and the halt released (DONE). The alert window is [alert start - window, replay]:
-// window = i_par_win or i_crc_win cycles by the pulse class (doc/units/cim.rst, "Alert
-// window"). A window that the history does not cover, or that reaches further back than the
-// write retire delay, is a replay gap. More than i_limit recoveries without i_quiet quiet
-// cycles between them, and an ALERT_n timeout, are fatal: the halt then stays on until reset.
+// that is not in power-down or self-refresh through MNT_RECOVERY (PREA, then i_prea_wait
+// cycles), then walk the command history from its oldest entry (REPLAY, history frozen): a
+// write of the alert window or a blocked write goes back to pending in the write queue, a
+// REF/MRS/ZQ of the window or a blocked one is re-issued through MNT_RECOVERY, in the original
+// order; then the history is cleared and the halt released (DONE). The alert window is
+// [alert start - i_par_win or i_crc_win by the pulse class, replay]. A window that the history
+// does not cover, or that reaches further back than the write retire delay, is a replay gap.
+// More than i_limit recoveries without i_quiet quiet cycles between them, and an ALERT_n
+// timeout, are fatal: the halt then stays on until reset.
 // Latency: a trigger in cycle c raises o_halt in c (from registered inputs); the walk takes one
 // cycle per history entry plus the maintenance handshakes.
 // Handshakes: MNT_RECOVERY valid/ack (valid and command held until the ack, low in the cycle
@@ -40,6 +40,7 @@ module ard_cim_rec
   input  logic [11:0]             i_retire_dly,
   input  logic [MAX_RANKS-1:0]    i_rank_en,
   input  logic [CFG.NUM_RANKS-1:0] i_rank_idle_pwr, // not in power-down or self-refresh
+  input  logic [7:0]              i_prea_wait,   // cycles from the last PREA to the replay
   // History
   output logic [HIST_IDX_W-1:0]   o_hist_idx,
   input  hist_ent_t               i_ent,
@@ -79,6 +80,9 @@ module ard_cim_rec
   end
 
   localparam int unsigned NR = CFG.NUM_RANKS;
+  // Phases from the start of the last WR's cycle to the end of its write data beyond the write
+  // latency: 3 (its phase) + 5 (BL8 with write CRC), or 4 more per further burst cycle (BL16).
+  localparam int unsigned DRAIN_PH = 8 + 4 * (CFG.BURST_CYCLES - 1);
 
   typedef enum logic [2:0] {
     REC_IDLE   = 3'd0,
@@ -146,6 +150,7 @@ module ard_cim_rec
   logic                  again_blk_r;    // a command was blocked during the replay
   logic [7:0]            drain_r;
   logic [RANK_W:0]       prea_rank_r;
+  logic [7:0]            prea_wait_r;    // cycles left until the replay may start
   logic                  mnt_valid_r;
   row_cmd_t              mnt_cmd_r;
   logic [HIST_IDX_W:0]   walk_r;         // history entries walked
@@ -175,10 +180,11 @@ module ard_cim_rec
     limit_hit  = (i_limit != '0) && (consec_r >= i_limit);
     win_len    = cls_par_r ? i_par_win : i_crc_win;
     win_start  = alert_ts_r - TS_W'(win_len);
-    // Write data of the commands still in the scheduler's pipeline: WL - 2 phases plus 10
-    // beats (5 phases) after the last WR, which is in the scheduler's output at most two
-    // cycles after the halt; two cycles of margin.
-    drain_len  = 8'd4 + ((i_tphy_wrlat > TIM_W'(240)) ? 8'd62 : 8'((i_tphy_wrlat + 16'd8) >> 2));
+    // Write data of the commands still in the scheduler's pipeline: WL - 2 phases plus the
+    // burst after the last WR (10 beats of BL8 with write CRC: 5 phases; BL16: 8 phases), which
+    // is in the scheduler's output at most two cycles after the halt; two cycles of margin.
+    drain_len  = 8'd4 + ((i_tphy_wrlat > TIM_W'(240)) ? 8'd62 :
+                         8'((i_tphy_wrlat + TIM_W'(DRAIN_PH)) >> 2));
     gap_now    = i_lost_blocked ||
                  (alert_mode_r && i_lost_valid && ts_after(i_lost_ts, win_start)) ||
                  (alert_mode_r && (12'(win_len) > i_retire_dly));
@@ -215,7 +221,7 @@ module ard_cim_rec
         end
       end
       REC_PREA: begin
-        if (prea_rank_r >= (RANK_W + 1)'(NR)) begin
+        if ((prea_rank_r >= (RANK_W + 1)'(NR)) && (prea_wait_r == '0)) begin
           state_nxt = REC_REPLAY;
         end
       end
@@ -294,6 +300,7 @@ module ard_cim_rec
     if (!i_rst_n) begin
       drain_r     <= '0;
       prea_rank_r <= '0;
+      prea_wait_r <= '0;
       walk_r      <= '0;
       walk_n_r    <= '0;
       walk_base_r <= '0;
@@ -307,6 +314,16 @@ module ard_cim_rec
         prea_rank_r <= '0;
       end else if (prea_skip || (mnt_valid_r && i_mnt_ack)) begin
         prea_rank_r <= prea_rank_r + (RANK_W + 1)'(1);
+      end
+      // The replay's first command waits i_prea_wait cycles after the cycle in which the last
+      // PREA was issued (its ack): tRP where the monitor's rules do not check it before a
+      // refresh or a mode-register write (0: the scheduler's timing alone).
+      if (state_r != REC_PREA) begin
+        prea_wait_r <= '0;
+      end else if (mnt_valid_r && i_mnt_ack) begin
+        prea_wait_r <= i_prea_wait;
+      end else if (prea_wait_r != '0) begin
+        prea_wait_r <= prea_wait_r - 8'd1;
       end
       if (state_r == REC_PREA) begin
         walk_r      <= '0;
@@ -335,10 +352,11 @@ module ard_cim_rec
         mnt_valid_r <= 1'b0;
       end
     end else if ((state_r == REC_PREA) && (prea_rank_r < (RANK_W + 1)'(NR)) && !prea_skip) begin
-      mnt_valid_r    <= 1'b1;
-      mnt_cmd_r      <= '0;
-      mnt_cmd_r.cmd  <= CMD_PREA;
-      mnt_cmd_r.rank <= prea_rank_r[RANK_W-1:0];
+      // A rank command names bank 0 of its rank in the global bank index {rank, bg, ba}.
+      mnt_valid_r                                    <= 1'b1;
+      mnt_cmd_r                                      <= '0;
+      mnt_cmd_r.cmd                                  <= CMD_PREA;
+      {mnt_cmd_r.rank, mnt_cmd_r.bg, mnt_cmd_r.ba} <= rank_gb(CFG, prea_rank_r[RANK_W-1:0]);
     end else if ((state_r == REC_REPLAY) && (walk_r < walk_n_r) && ent_need && !i_ent.col) begin
       mnt_valid_r <= 1'b1;
       mnt_cmd_r   <= i_ent.row;

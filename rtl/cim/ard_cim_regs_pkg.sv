@@ -47,8 +47,9 @@ package ard_cim_regs_pkg;
   localparam int unsigned CIM_ST_INJ_DONE_BIT = 9;  // an injection was applied
   localparam int unsigned CIM_ST_NUM = 10;
 
-  // CIM_VIOL_INFO fields: [3:0] command (cmd_e), [11:4] rule (cim_rule_e), [13:12] rank,
-  // [19:16] bank {BG, BA}, [21:20] phase, [22] column slot, [23] blocked, [31] valid.
+  // CIM_VIOL_INFO fields: [3:0] command (cmd_e), [11:4] rule (cim_rule_e; DDR5: cim5_rule_e),
+  // [13:12] rank, [19:16] bank {BG, BA} (DDR4), [21:20] phase, [22] column slot, [23] blocked,
+  // [28:24] bank of the rank {BG2..BG0, BA1..BA0} (DDR5), [31] valid.
   localparam int unsigned VI_CMD_LSB = 0;
   localparam int unsigned VI_RULE_LSB = 4;
   localparam int unsigned VI_RANK_LSB = 12;
@@ -56,6 +57,7 @@ package ard_cim_regs_pkg;
   localparam int unsigned VI_PHASE_LSB = 20;
   localparam int unsigned VI_COL_BIT = 22;
   localparam int unsigned VI_BLOCKED_BIT = 23;
+  localparam int unsigned VI_D5_BANK_LSB = 24;
   localparam int unsigned VI_VALID_BIT = 31;
 
   // CIM_ALERT_WIN fields (controller cycles): [7:0] CA parity window, [15:8] write-CRC

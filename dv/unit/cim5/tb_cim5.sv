@@ -110,6 +110,8 @@ module tb_cim5;
     .o_col_viol      (col_viol),
     .o_col_rule      (col_rule),
     .o_viol          (viol),
+    .o_dly           (),
+    .o_par_err       (),
     .i_st_clr        (st_clr),
     .o_st_viol       (st_viol),
     .o_st_blocked    (st_blocked),
