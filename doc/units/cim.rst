@@ -703,22 +703,21 @@ meaning; ``[3]`` (flag a PRE to an idle bank) has no DDR5 rule and no effect. ``
 ``CIM_VIOL_COUNT``, ``CIM_BLOCK_COUNT``, ``CIM_STATE``, ``CIM_ALERT_WIN``, the injection and the
 alert and replay registers keep their meaning. The record:
 
-=====================  ========================================================================
-field                  content at DDR5
-=====================  ========================================================================
-``CIM_VIOL_INFO[3:0]`` the command's generic code (``cmd_e``: ACT, PRE for PREpb, PREA for
-                       PREab, REF for REFab, MRS for MRW, RD, RDA, WR, WRA; a command with no
-                       DDR5 form its own code)
-``[11:4]``             the DDR5 rule code (``cim5_rule_e``, ``doc/units/cim_ddr5.rst``, "Rules")
-``[13:12]``            rank (0 or 1)
-``[19:16]``            0 (the DDR4 bank field)
-``[21:20]``, ``[22]``, phase, column slot, blocked, valid (as at DDR4)
-``[23]``, ``[31]``
-``[28:24]``            bank of the rank {BG2..BG0, BA1..BA0} (``VI_D5_BANK_LSB``)
-``CIM_VIOL_ADDR``      the controller line address (DDR5 page): a column command's line
-                       address; for a row command the global bank index in bits 30:25 and the
-                       command's row field in 24:7 (ACT: the row; MRW: OP, MRA and CW)
-=====================  ========================================================================
+=======================  ======================================================================
+field                    content at DDR5
+=======================  ======================================================================
+``CIM_VIOL_INFO[3:0]``   the command's generic code (``cmd_e``: ACT, PRE for PREpb, PREA for
+                         PREab, REF for REFab, MRS for MRW, RD, RDA, WR, WRA; a command with
+                         no DDR5 form its own code)
+``[11:4]``               the DDR5 rule code (``cim5_rule_e``, ``doc/units/cim_ddr5.rst``)
+``[13:12]``              rank (0 or 1)
+``[19:16]``              0 (the DDR4 bank field)
+``[23:20]``, ``[31]``    phase [21:20], column slot [22], blocked [23], valid [31], as at DDR4
+``[28:24]``              bank of the rank {BG2..BG0, BA1..BA0} (``VI_D5_BANK_LSB``)
+``CIM_VIOL_ADDR``        the controller line address (DDR5 page): a column command's line
+                         address; for a row command the global bank index in bits 30:25 and
+                         the command's row field in 24:7 (ACT: the row; MRW: OP, MRA, CW)
+=======================  ======================================================================
 
 Injection. ``INJ_CTRL`` and ``CIM_INJ_SEL`` / ``CIM_INJ_XOR`` work on the generic commands in
 front of the conversion. Monitor rule: the fields are those of ``row_cmd_t`` / ``col_cmd_t``, so
@@ -792,6 +791,53 @@ pair plants). Lint: ``make lint-verilator-server_rdimm``, ``lint-verilator-autom
 Verilator -Wall and slang on a scratch wrapper of ``ard_cim`` at ``CFG_SERVER_DDR5_CTRL``
 (outside the project: there is no server-ddr5 lint target in this tree) report nothing in
 ``rtl/cim``.
+
+Planted faults, each applied to a copy of the tree and run with seed 1 of the bench
+(``python3 dv/run_tests.py --build build/t --jobs 2 --build-jobs 2 --only unit.cim5_rec.s1``
+in the copy):
+
+==============================================  ===============================================
+fault (file: change)                            result
+==============================================  ===============================================
+``ard_cim_rec``: the PREA names its rank in     fails: every PREA request of rank 1 is not
+the rank field (the DDR4 form) instead of       bank 0 of rank 1
+``rank_gb(CFG, r)``
+``ard_cim_ddr5_wrap``: a command with no DDR5   fails: no violation pulse for the first such
+form in the row slot is not flagged             command
+``ard_cim_ddr5_wrap``: the wait after the last  passes (not caught): 19 re-issues checked
+PREA a quarter of ceil((tRP + 3) / 4)           at seed 1, none earlier than tRP
+==============================================  ===============================================
+
+The third fault is not caught: in the bench's sections every re-issued REF or MRW comes
+several history entries into the replay (the walk takes a cycle per entry), so later than tRP
+even with the shorter wait. A directed case (a REF or MRW with ALERT_n low in the same cycle
+and an otherwise empty history, so that the re-issue is the replay's first request) would
+catch it; it was written but not run in this working session, so it is not in the bench.
+
+Synthesis (``ARD_MAKE_ARGS="ARD_CFG_server_ddr5=ard_ddr5_pkg::CFG_SERVER_DDR5_CTRL"
+syn/run_unit.sh ard_cim server_ddr5 af5ca2b``: the override gives the unit the ``cfg_t`` of
+server-ddr5 instead of the ``ddr5_cfg_t`` of the DDR5 units alone), ASAP7 slow corner, 2500 ps,
+before placement: 71,444 cells, 10,241 registers, worst setup slack +193.2 ps (input
+``i_row_cmd`` to output ``o_row_cmd``, 25 levels: injection, conversion, checks and the block
+select), register to register +882.4 ps (32 levels), input to register +477.3 ps, register to
+output +598.3 ps, worst hold slack +100.6 ps. The input-to-output path lost 319 ps against
+``ard_cim_ddr5`` alone (+512.6 ps, "Synthesis" of ``doc/units/cim_ddr5.rst``): the injection's
+field multiplexer and the conversion sit in front of the checks. Not run: placement and routing,
+the joined command path with the scheduler's output register and ``ard_dfi_cmd_ddr5``.
+
+DDR4 behaviour. The DDR4 instances elaborate the same modules as before in ``ard_cim_rules``'s
+DDR4 branch (the copy, checks, shadow state, record and print moved there unchanged); the
+recovery's new terms are constant at DDR4 (no wait after the PREA, the drain's burst term 8,
+``rank_gb`` giving the rank field and zero bank fields), and the history's DDR5 filter is off.
+Run before the change, on the tree of the parent commit (``python3 dv/run_tests.py --build
+build/t --jobs 2 --build-jobs 2 --only cim``, then ``--no-build`` with ``--only alert`` and
+``--only ca_err``): all 32 pass (``unit.cim`` seeds 1 to 6, ``unit.cim5`` 1 to 3,
+``unit.cim_pair``, ``cim_recovery``, ``cim_block_dep``, ``seq_mpr_cim``, ``seq_mpr_alert``,
+``alert_crc_retry``, ``alert_faults``, ``alert_fatal``, ``failsafe_alert_tmo``,
+``failsafe_alert_limit`` and ``ca_err`` seeds 1 to 3 at the configurations that list them).
+Not run after the change: the same DDR4 tests (the machine's three simulation slots were
+taken for the rest of the working session; the DDR4 builds took 44 and 60 minutes there), so
+that the DDR4 logs are not compared yet; ``make lint`` passes on both DDR4 configurations.
 
 Verification
 ============
