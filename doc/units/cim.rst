@@ -794,7 +794,8 @@ Verilator -Wall and slang on a scratch wrapper of ``ard_cim`` at ``CFG_SERVER_DD
 
 Planted faults, each applied to a copy of the tree and run with seed 1 of the bench
 (``python3 dv/run_tests.py --build build/t --jobs 2 --build-jobs 2 --only unit.cim5_rec.s1``
-in the copy):
+in the copy; the bench of the copies also counted the re-pends and re-issues its replay checks
+compared, a print that the committed bench does not have):
 
 ==============================================  ===============================================
 fault (file: change)                            result
