@@ -140,3 +140,5 @@ rtl/cim/ard_cim_ddr5.sv
 rtl/wrpath/ard_wrpath_wdata_ddr5.sv
 rtl/rdret/ard_rdret_cap_ddr5.sv
 rtl/rdret/ard_rdret_dec_ddr5.sv
+rtl/top/ard_channel_ddr5_tim.sv
+rtl/top/ard_channel_ddr5_dfi.sv

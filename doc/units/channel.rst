@@ -25,11 +25,13 @@ instance               unit (its page)
 =====================  ======================================================================
 ``u_rdq``, ``u_wrq``   read and write queues (``doc/units/queues.rst``)
 ``u_sched``            scheduler (``doc/units/sched.rst``)
-``u_timing``           timing engine (``doc/units/timing.rst``)
+``u_timing``           timing engine (``doc/units/timing.rst``); at DDR5 the DDR5 engine
+                       behind its adapter (section "DDR5" below)
 ``u_refresh``          refresh and power manager, quiesce (``doc/units/refresh.rst``)
 ``u_cim``              command integrity monitor, CA parity, alert recovery
                        (``doc/units/cim.rst``)
-``u_dfi_cmd``          DFI command stage (``doc/units/dfi_cmd.rst``)
+``u_dfi_cmd``          DFI command stage (``doc/units/dfi_cmd.rst``); at DDR5 the DDR5
+                       stage with its read data enable (section "DDR5" below)
 ``u_wrpath``           write path: write buffer, RMW merge, encoder, CRC, DFI packing
                        (``doc/units/wrpath.rst``)
 ``u_rdret``            read return path with the codec (``doc/units/rdret.rst``,
@@ -149,20 +151,145 @@ apart from the arbiter none of that is built, and ``ard_ddrc`` stops at elaborat
   today sit at one address each.
 * Top level: one DFI channel interface per channel (integration page, "DFI").
 
+DDR5
+====
+
+At ``CFG.PROTO == PROTO_DDR5`` (server-ddr5: ``CFG_SERVER_DDR5_CTRL``, one channel module per
+subchannel, ``CH_IDX`` the subchannel) the channel module keeps its port list, adds nothing to
+the DDR4 configurations' behaviour and selects in generate blocks what differs. The command
+names, the controller line address and the conversions are those of the DDR5 page
+(``doc/units/ddr5.rst``, "Controller line address and commands at server-ddr5"): the queues, the
+scheduler, the refresh manager, the DFI sequencer's requests and the alert recovery speak
+``row_cmd_t`` and ``col_cmd_t``; ``d5_row_of`` and ``d5_col_of`` give the DDR5 form at the DDR5
+timing engine and the DDR5 DFI command stage.
+
+=====================  ======================================================================
+unit                   at DDR5
+=====================  ======================================================================
+timing engine          ``g_tim_ddr5.u_timing``: ``ard_channel_ddr5_tim`` (``rtl/top``) holds
+                       ``ard_timing_ddr5`` with ``CFG = ddr5_cfg_of(CFG)``, ``i_tim`` the DDR5
+                       timing registers (``csr_cfg_t.d5_tim``) and ``i_rank_en`` the
+                       populated ranks, fed with the DDR5 form of the scheduler's issued
+                       commands (the command point of the DDR4 engine). Its per-bank answers
+                       (ACT, PREpb, RD, WR) are in global bank order and go to the scheduler
+                       unchanged; per rank, ``RCMD_PREA`` takes PREab, ``RCMD_REF`` REFab,
+                       ``RCMD_MRS`` MRW, and ``RCMD_ZQ``, ``RCMD_SRE``, ``RCMD_SRX``,
+                       ``RCMD_PDE``, ``RCMD_PDX`` are blocked. Latency that of the engine
+                       (``doc/units/timing_ddr5.rst``). The DDR4 ``ard_timing`` is
+                       ``g_tim_ddr4.u_timing``.
+DFI command stage      ``g_dfi_ddr5.u_dfi_cmd``: ``ard_channel_ddr5_dfi`` (``rtl/top``) holds
+                       ``ard_dfi_cmd_ddr5`` with ``NUM_RANKS = CFG.NUM_RANKS`` on the DDR5 form
+                       of the monitor's final commands, the monitor's ``o_par_inv`` and
+                       ``dfi.ca_parity_en``; ``o_dfi_ca`` (new port, the 14-bit CA word per
+                       phase), ``o_dfi_cs_n`` and ``o_dfi_parity_in`` come from it. The same
+                       module makes ``o_dfi_rddata_en`` and ``o_dfi_rddata_cs_n``: the 8 phases
+                       of each BL16 read from ``dfi.trddata_en`` phases after the phase of the
+                       monitor's RD or RDA (the read capture expects data ``tphy_rdlat``
+                       phases later), the write-data mask of a WR that the monitor blocked (8
+                       phases from ``dfi.tphy_wrlat`` after its phase), and ``o_dfi_reset_n``
+                       from the DFI sequencer's RESET_n level. Both delays saturate at 127
+                       phases. Every output is a register, as at DDR4.
+DDR4-only outputs      held inactive: ``o_dfi_address``, ``o_dfi_bank``, ``o_dfi_bg`` low;
+                       ``o_dfi_act_n``, ``o_dfi_ras_n``, ``o_dfi_cas_n``, ``o_dfi_we_n`` high;
+                       ``o_dfi_cke`` and ``o_dfi_odt`` low (DDR5 has no CKE pin; its ODT is
+                       set by mode registers). At DDR4 ``o_dfi_ca`` is zero.
+scheduler              the DDR5 stage's ``o_ph0_busy`` is the channel net ``ph0_busy`` for
+                       the scheduler's phase-0 input (see after this table). The scheduler's
+                       DDR4 timing settings stay those of the DDR4 registers, with tRFC from
+                       the refresh manager (at DDR5 the DDR5 tRFC1); the scheduler reads the
+                       DDR5 timing registers itself (``doc/units/sched.rst``).
+refresh manager        ``ard_refresh`` as at DDR4, its REF issued as REFab. What it is given at
+                       DDR5: ``refi`` and ``rfc`` of its timing input from ``d5_tim.refi`` and
+                       ``d5_tim.rfc`` (tRFC1), the refresh mode forced to 1x, and ZQ
+                       (``zq_en``, ``zq_srx_long``), power-down (``pd_idle``), self-refresh
+                       (``sr_idle``, ``quiesce_sr``, ``sr_clk_dis``) and the DFI low-power
+                       handshake (``lp_pd_en``, ``lp_sr_en``) forced off, whatever the
+                       registers hold; postponement, pull-in and the high-temperature rate
+                       are the registers'. Inside ``ard_refresh`` at DDR5 the software ZQ and
+                       self-refresh requests of REF_CMD are not served (their register bits
+                       have no effect), and the rank of a queue entry for the occupancy is
+                       ``gb_rank`` of its global bank (the rank field at DDR4, so DDR4 is
+                       unchanged). Its per-rank outputs (CKE, rank block) and the scheduler's
+                       wait-counter pause are indexed by the rank, 0 to ``NUM_RANKS`` - 1.
+maintenance requests   the refresh manager and the DFI sequencer name a rank command's rank in
+                       the rank field, as at DDR4; at DDR5 the channel converts their commands
+                       to bank 0 of the rank (``{rank, bg, ba} = rank_gb(CFG, rank)``,
+                       function ``mnt_of``). The alert recovery asks for its own PREA of each
+                       rank with a plain rank and re-issues history entries that are the
+                       scheduler's commands, already in the DDR5 form; with at most two ranks
+                       the two forms of a PREA differ (bank fields zero, the rank in bit 0 or
+                       in bit 1 of the rank field), so ``rec_mnt_of`` brings a recovery PREA
+                       to the DDR5 form from either and passes every other kind unchanged
+                       (asserted). An MRS becomes MRW in ``d5_row_of`` (row[7:0] OP,
+                       row[15:8] MRA, row[16] CW: the DFI sequencer's request must carry them
+                       so).
+ZQCL, ZQCS             have no DDR5 form: a DDR5 channel acknowledges a request of the DFI
+                       sequencer without a DDR5 form (ZQCL, ZQCS and any power-down or
+                       self-refresh kind) in the cycle it sees it and drops it
+                       (``seq_mnt_drop``); the scheduler never sees it. The sequencer holds
+                       its request until the acknowledge, so its list goes on.
+scrub walker           ``ard_scrub`` and ``ard_scrub_walk`` take ``CH_IDX``; at DDR5 the walk
+                       runs over the controller line address of the subchannel: bit 31 =
+                       ``CH_IDX``, rank bit 30 over the ranks of SCRUB_RANKS that are
+                       populated, bank within the rank {bg[2:0], ba} bits 29:25 (32 banks),
+                       bit 24 zero, row R16..R0 bits 23:7, column bits 6:0; SCRUB_START and
+                       SCRUB_END hold corners in that layout (their rank, bit 31 and bit 24
+                       are ignored). The reset value of SCRUB_END at DDR5 is ``0x3EFF_FFFF``
+                       (every bank, row and column; ``0x1FFF_FFFF`` at DDR4). The pass-time
+                       rate (``ard_scrub_rate``) counts lines on the same fields. At DDR4 the
+                       walk is that of before (the same fields by bit position).
+MPR read               the select in front of the monitor is kept; DDR5 has no MPR mode, and
+                       a DFI sequencer of a DDR5 channel must not request it (not checked).
+=====================  ======================================================================
+
+Off and not built at DDR5 in this release: ZQ calibration (ZQCal Start and Latch), power-down,
+self-refresh (idle, quiesce and software requests: a software self-refresh request is not
+served), the DFI low-power handshake and DRAM clock stop, same-bank refresh (REFsb), refresh
+management (RFM), MRR, and DDR5 write CRC. The connection of ``ph0_busy`` to the scheduler
+waits for the scheduler's phase-0 input: until then the scheduler may place a command on phase 0
+of the cycle after a phase-3 two-cycle command, which the DDR5 command stage's and the channel's
+assertions report. The write path's and the read return path's DDR5
+data (320-bit DFI data over two cycles, the two codewords) are those units' (``ard_wrpath``,
+``ard_rdret``); the channel passes its DFI data and the command streams to them unchanged.
+
+What was run at DDR5 (tree of this page's commit, not a test): a scratch top in the build
+folder (not in the repository) instantiating ``ard_channel #(.CFG(CFG_SERVER_DDR5_CTRL),
+.CH_IDX(1))`` with every port, checked with ``verilator --lint-only -Wall
+lint/verilator_waivers.vlt -f rtl/ard_rtl.f`` (no warning apart from package constants that the
+channel alone leaves unused), ``slang -f rtl/ard_rtl.f`` (clean in the channel, its adapters,
+the refresh manager and the scrub unit; the DDR4 monitor's shadow state ``ard_cim_state`` at
+DDR5 gives two index-out-of-range errors, which the monitor's DDR5 form removes) and Yosys
+``read_slang`` (with ``-Wno-index-oob`` for that reason), ``hierarchy -check``, ``proc``,
+``flatten``, no latch and ``check -assert -noinit`` (0 problems). No simulation of a DDR5
+channel was run: the server-ddr5 top level and its tests are not in this tree.
+
 Elaboration checks
 ==================
 
-``cfg_ok`` (``rtl/pkg/ard_pkg.sv``) accepts 1 to ``MAX_CH`` (2) channels; ``make_cfg`` sets 1,
-and ``cfg_ok`` compares every configuration with ``make_cfg``'s, so today a configuration has
-one channel. ``ard_channel`` checks ``cfg_ok`` and that ``CH_IDX`` is below ``NUM_CH``;
+``cfg_ok`` (``rtl/pkg/ard_pkg.sv``) accepts 1 to ``MAX_CH`` (2) channels and the protocols
+``PROTO_DDR4`` and ``PROTO_DDR5``; a DDR4 configuration must equal the one ``make_cfg``,
+``with_port_cfg`` and ``with_ch_cfg`` make from its primary fields, a DDR5 configuration the one
+``with_ddr5_cfg`` also applies (x4 devices, one or two ranks, the 64-byte line; ``NUM_CH`` from
+``with_ch_cfg``), which ``CFG_SERVER_DDR5_CTRL`` is. ``ard_channel`` checks ``cfg_ok`` and
+that ``CH_IDX`` is below ``NUM_CH``; at DDR5 its adapters check ``cfg_ok`` and the protocol,
+the DDR5 timing engine ``ddr5_cfg_ok`` of ``ddr5_cfg_of(CFG)`` and that the global bank count
+is the engine's, the DFI adapter that the DFI phases and ranks are those of the DDR5 command
+stage, and the scrub walker that its line-address layout and ``CH_IDX`` fit the configuration.
 ``ard_ddrc`` checks that ``NUM_CH`` is 1 (the shared units' per-channel interfaces above are
-not built).
+not built there).
 
 Assertions
 ==========
 
-The units carry their own assertions. The channel module adds one on the joint of two units: a
-maintenance acknowledge of the scheduler comes with its command in the scheduler's row slot.
+The units carry their own assertions. The channel module adds three on the joints of two units:
+a maintenance acknowledge of the scheduler comes with its command in the scheduler's row slot;
+while the DDR5 command stage holds the second CA word of a phase-3 command (``ph0_busy``), no
+command of the monitor's output uses phase 0 (always true at DDR4, where ``ph0_busy`` is low);
+at DDR5, a PREA of the alert recovery has zero bank fields and names an existing rank in either
+of its two forms (below). ``ard_channel_ddr5_tim`` asserts that every row command of the
+scheduler has a DDR5 form; ``ard_channel_ddr5_dfi`` that every command of the monitor has one
+and that the read data enable selects at most one rank per phase and is high exactly when one is
+selected.
 
 Verification
 ============

@@ -127,7 +127,11 @@ Patrol scrub
 
 The walker covers the box between SCRUB_START and SCRUB_END: column fastest, then bank
 {BG, BA}, then row, then the ranks of SCRUB_RANKS (and populated). Each field counts up with
-wrap-around until it equals its end value. ``ard_scrub_rate`` gives read credits: one every
+wrap-around until it equals its end value. The fields are those of the controller line
+address of the protocol: at server-ddr5 the walk stays in its subchannel (bit 31 = the channel
+module's ``CH_IDX``) and counts the 32 banks of a rank {BG[2:0], BA} in bits 29:25, row R16..R0
+in bits 23:7 and the column in bits 6:0, the rank in bit 30 and bit 24 zero; SCRUB_END resets to
+``0x3EFF_FFFF`` there (``doc/units/channel.rst``, "DDR5"). ``ard_scrub_rate`` gives read credits: one every
 SCRUB_INTERVAL cycles, or, with SCRUB_CTRL[3], L credits per T = SCRUB_PASS_TIME x 65,536
 cycles, L being the lines of the range (column, bank and row spans with wrap-around, times the
 ranks; three register stages with two small multiplies). No divider: every second cycle an

@@ -322,14 +322,18 @@ module ard_refresh
   logic [NR-1:0] occ_r;
   logic          drained_r;
 
+  // The rank of an entry is that of its global bank (gb_rank: the rank field at DDR4, the top
+  // bit of the global bank index at DDR5).
   always_comb begin : c_occ
     occ = '0;
     for (int r = 0; r < NR; r++) begin
       for (int i = 0; i < CFG.RDQ_DEPTH; i++) begin
-        occ[r] |= i_rq_valid[i] && ((NR == 1) || (i_rq_addr[i].rank == RANK_W'(r)));
+        occ[r] |= i_rq_valid[i] &&
+            ((NR == 1) || (gb_rank(CFG, gbank_of(i_rq_addr[i])) == RANK_W'(r)));
       end
       for (int i = 0; i < CFG.WRQ_DEPTH; i++) begin
-        occ[r] |= i_wq_valid[i] && ((NR == 1) || (i_wq_addr[i].rank == RANK_W'(r)));
+        occ[r] |= i_wq_valid[i] &&
+            ((NR == 1) || (gb_rank(CFG, gbank_of(i_wq_addr[i])) == RANK_W'(r)));
       end
     end
   end
@@ -365,6 +369,8 @@ module ard_refresh
   logic [NR-1:0]         sw_ref;
   logic [NR-1:0]         sw_zq;
   logic                  sw_sr_req;
+  logic [NR-1:0]         reg_sw_zq;      // REF_CMD ZQ requests
+  logic                  reg_sw_sr_req;  // REF_CMD self-refresh request
   logic                  lp_exit_ok;
   logic                  q_close;
   logic                  q_sr;
@@ -584,8 +590,8 @@ module ard_refresh
     .i_ureg_addr    (i_ureg_addr),
     .o_reg_rdata    (o_reg_rdata),
     .o_sw_ref       (sw_ref),
-    .o_sw_zq        (sw_zq),
-    .o_sr_req       (sw_sr_req),
+    .o_sw_zq        (reg_sw_zq),
+    .o_sr_req       (reg_sw_sr_req),
     .o_mode_done    (mode_done),
     .i_flt_lp_tmo   (lp_tmo),
     .i_flt_lp_drop  (lp_tmo_drop),
@@ -601,6 +607,21 @@ module ard_refresh
     .i_rank_busy    (rank_busy),
     .i_rank_sr_cnt  (rank_sr_cnt)
   );
+
+  // DDR5 in this release has no ZQ calibration and no self-refresh command: software's ZQ and
+  // self-refresh requests of REF_CMD are not served (the register bits have no effect).
+  if (CFG.PROTO == PROTO_DDR5) begin : g_sw_ddr5
+    assign sw_zq     = '0;
+    assign sw_sr_req = 1'b0;
+    // verilator lint_off UNUSEDSIGNAL
+    // (the requests that a DDR5 channel does not serve)
+    logic unused_sw;
+    assign unused_sw = ^{reg_sw_zq, reg_sw_sr_req};
+    // verilator lint_on UNUSEDSIGNAL
+  end else begin : g_sw_ddr4
+    assign sw_zq     = reg_sw_zq;
+    assign sw_sr_req = reg_sw_sr_req;
+  end
 
 `ifndef SYNTHESIS
   // Requester protocol of the scheduler's maintenance port.

@@ -24,8 +24,9 @@ module ard_scrub
   import ard_csr_pkg::*;
   import ard_scrub_regs_pkg::*;
 #(
-  parameter cfg_t        CFG  = CFG_SERVER_RDIMM,
-  parameter int unsigned WB_N = 4
+  parameter cfg_t        CFG    = CFG_SERVER_RDIMM,
+  parameter int unsigned WB_N   = 4,
+  parameter int unsigned CH_IDX = 0  // channel (subchannel at DDR5) of the walked lines
 ) (
   input  logic                           i_clk,
   input  logic                           i_rst_n,
@@ -107,6 +108,13 @@ module ard_scrub
   line_addr_t  start_r;
   line_addr_t  end_r;
   logic [3:0]  ranks_r;
+  // Reset value of SCRUB_END: every bank, row and column of the protocol's controller line
+  // address (DDR4: the register map's; DDR5: bank [29:25], row [23:7] and column [6:0] all ones,
+  // rank bit 30 and the fixed-zero bit 24 zero).
+  localparam reg_data_t SCRUB_END_DDR4 = scrub_reg_reset(REG_SCRUB_END);
+  localparam reg_data_t SCRUB_END_DDR5 = 32'h3EFF_FFFF;
+  localparam reg_data_t SCRUB_END_RESET = (CFG.PROTO == PROTO_DDR5) ? SCRUB_END_DDR5 :
+      SCRUB_END_DDR4;
   logic        wr_ctrl;
   logic        init_start;
   logic        pass_done;
@@ -121,7 +129,7 @@ module ard_scrub
       interval_r <= scrub_reg_reset(REG_SCRUB_INTERVAL);
       pass_time_r <= scrub_reg_reset(REG_SCRUB_PASS_TIME);
       start_r    <= scrub_reg_reset(REG_SCRUB_START);
-      end_r      <= scrub_reg_reset(REG_SCRUB_END);
+      end_r      <= line_addr_t'(SCRUB_END_RESET);
       ranks_r    <= 4'(scrub_reg_reset(REG_SCRUB_RANKS));
     end else begin
       if (wr_ctrl) begin
@@ -219,7 +227,8 @@ module ard_scrub
   assign pass_done  = pass_end_r && !patrol_busy;
 
   ard_scrub_walk #(
-    .CFG(CFG)
+    .CFG   (CFG),
+    .CH_IDX(CH_IDX)
   ) u_walk (
     .i_clk   (i_clk),
     .i_rst_n (i_rst_n),
@@ -490,7 +499,8 @@ module ard_scrub
       o_rd_addr
   ));
   a_fill_strong :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_run_r |-> (o_mw_valid && !o_mw_weak));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   init_run_r |-> (o_mw_valid && !o_mw_weak));
   a_hold_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_run_r |-> o_port_hold);
   // Under a quiesce no patrol read enters the read queue and no fill starts.

@@ -4,7 +4,9 @@
 // path with the codec, and the scrub walker of one channel, wired as one unit. The shared units
 // of the top level (ports, arbiter, registers, error log, DFI sequencer, supervisor) reach it
 // through the interfaces below, one set per channel (doc/units/channel.rst). Structural: no
-// logic beyond the maintenance enables, the MPR-read slot select and the write-data mask.
+// logic beyond the maintenance enables, the MPR-read slot select and the write-data mask. CFG.PROTO
+// selects the DDR4 or the DDR5 timing engine and DFI command stage (ard_channel_ddr5_tim,
+// ard_channel_ddr5_dfi), the DDR5 form of the maintenance requests and the DDR5 refresh settings.
 // Latency: adds no register on any path; each unit's latency is its own (doc/architecture.rst,
 // idle row-hit read budget).
 // Handshakes: the arbiter inserts into an entry the queue offered (alloc ok, index) and sees the
@@ -15,6 +17,8 @@
 module ard_channel
   import ard_pkg::*;
   import ard_csr_pkg::*;
+  import ard_ddr5_pkg::*;
+  import ard_ddr5_cmd_pkg::*;
 #(
   parameter cfg_t        CFG    = CFG_SERVER_RDIMM,
   parameter int unsigned CH_IDX = 0  // channel index (subchannel at server-ddr5)
@@ -141,8 +145,9 @@ module ard_channel
   input  col_cmd_t                                 i_seq_mpr_rd_cmd,
   output logic                                     o_seq_mpr_rd_ack,
   input  logic                                     i_seq_mpr_rd_window,  // MPR read data expected
-  // DFI command interface of the channel, per phase
+  // DFI command interface of the channel, per phase (DDR4: address to ODT; DDR5: CA, CS_n)
   output logic [DFI_PHASES-1:0][DFI_ADDR_W-1:0]    o_dfi_address,
+  output logic [DFI_PHASES-1:0][D5_CA_W-1:0]       o_dfi_ca,  // DDR5 CA word (zero at DDR4)
   output logic [DFI_PHASES-1:0][BA_W-1:0]          o_dfi_bank,
   output logic [DFI_PHASES-1:0][BG_W-1:0]          o_dfi_bg,
   output logic [DFI_PHASES-1:0]                    o_dfi_act_n,
@@ -479,6 +484,8 @@ module ard_channel
   logic [NUM_MNT-1:0]                    mnt_ack;
   logic                                  rd_credit_return;
   logic                                  row_hit_event;
+  // DDR5 command stage to the scheduler: phase 0 of the next cycle's commands is taken
+  logic                                  ph0_busy;
 
   // Maintenance requesters: the refresh and power manager, the DFI sequencer and the alert
   // recovery of the command integrity monitor.
@@ -495,18 +502,59 @@ module ard_channel
   row_cmd_t cim_mnt_cmd;
   logic     cim_mnt_urgent;
 
+  // At DDR5 (doc/units/ddr5.rst, "Controller line address and commands at server-ddr5") a
+  // rank command names bank 0 of its rank by the global bank index across {rank, bg, ba}. The
+  // refresh manager and the DFI sequencer name the rank in the rank field, as at DDR4, so the
+  // channel converts their commands (rank_gb); every maintenance command is a rank command
+  // (REF, PREA, MRS, ZQ, power-down, self-refresh). A DDR4 command passes unchanged.
+  function automatic row_cmd_t mnt_of(input row_cmd_t c);
+    row_cmd_t d;
+    d = c;
+    if (CFG.PROTO == PROTO_DDR5) begin
+      {d.rank, d.bg, d.ba} = rank_gb(CFG, c.rank);
+    end
+    return d;
+  endfunction
+
+  // The alert recovery requests two kinds: its own PREA of each rank, which names the rank in
+  // the rank field, and the re-issue of history entries, which are the scheduler's commands and
+  // already in the DDR5 form. At DDR5 (at most two ranks) the two forms of a PREA differ: bank
+  // fields zero in both, the rank in rank[0] (plain) or rank[1] (global bank index bit 5), so
+  // the PREA is brought to the DDR5 form from either; every other kind passes unchanged.
+  function automatic row_cmd_t rec_mnt_of(input row_cmd_t c);
+    row_cmd_t d;
+    d = c;
+    if ((CFG.PROTO == PROTO_DDR5) && (c.cmd == CMD_PREA)) begin
+      {d.rank, d.bg, d.ba} = rank_gb(CFG, RANK_W'(c.rank[1] | c.rank[0]));
+    end
+    return d;
+  endfunction
+
+  // A DDR5 channel drops the DFI sequencer's requests that have no DDR5 form (ZQCL, ZQCS of a
+  // DDR4 initialization list, and any power-down or self-refresh kind): they are acknowledged
+  // at once and never reach the scheduler. The sequencer holds its request until the
+  // acknowledge and moves on after it, so its list and its update PREA are not held up.
+  logic        seq_mnt_drop;
+  // verilator lint_off UNUSEDSIGNAL
+  // (of the DDR5 form only its valid bit: the request has one)
+  d5_row_cmd_t seq_mnt_d5;  // the DDR5 form of the sequencer's request
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign seq_mnt_d5   = d5_row_of(mnt_of(seq_mnt_cmd));
+  assign seq_mnt_drop = (CFG.PROTO == PROTO_DDR5) && seq_mnt_valid && !seq_mnt_d5.valid;
+
   always_comb begin
     mnt_valid               = '0;
     mnt_cmd                 = '0;
     mnt_urgent              = '0;
     mnt_valid[MNT_REFRESH]  = refresh_mnt_valid;
-    mnt_cmd[MNT_REFRESH]    = refresh_mnt_cmd;
+    mnt_cmd[MNT_REFRESH]    = mnt_of(refresh_mnt_cmd);
     mnt_urgent[MNT_REFRESH] = refresh_mnt_urgent;
-    mnt_valid[MNT_DFI_SEQ]  = seq_mnt_valid;
-    mnt_cmd[MNT_DFI_SEQ]    = seq_mnt_cmd;
+    mnt_valid[MNT_DFI_SEQ]  = seq_mnt_valid && !seq_mnt_drop;
+    mnt_cmd[MNT_DFI_SEQ]    = mnt_of(seq_mnt_cmd);
     mnt_urgent[MNT_DFI_SEQ] = seq_mnt_urgent;
     mnt_valid[MNT_RECOVERY]  = cim_mnt_valid;
-    mnt_cmd[MNT_RECOVERY]    = cim_mnt_cmd;
+    mnt_cmd[MNT_RECOVERY]    = rec_mnt_of(cim_mnt_cmd);
     mnt_urgent[MNT_RECOVERY] = cim_mnt_urgent;
   end
 
@@ -559,13 +607,39 @@ module ard_channel
 
   assign quiesce_busy = port_busy | {P{scrub_busy}};
 
+  // Settings of the refresh manager. DDR4: the registers as they are. DDR5 (this release):
+  // all-bank refresh (REF becomes REFab) at the DDR5 tREFI and tRFC1 of the timing registers,
+  // in 1x mode; ZQ calibration, power-down, self-refresh (idle, quiesce and the DRAM clock
+  // stop) and the DFI low-power handshake are off, whatever the registers hold. The postponement
+  // and pull-in limits and the high-temperature rate are the registers'.
+  ref_cfg_t refr_cfg;
+  tim_cfg_t refr_tim;
+
+  always_comb begin
+    refr_cfg = cfg.refr;
+    refr_tim = cfg.tim;
+    if (CFG.PROTO == PROTO_DDR5) begin
+      refr_cfg.fgr_mode    = FGR_1X;
+      refr_cfg.zq_en       = 1'b0;
+      refr_cfg.zq_srx_long = 1'b0;
+      refr_cfg.sr_clk_dis  = 1'b0;
+      refr_cfg.lp_pd_en    = 1'b0;
+      refr_cfg.lp_sr_en    = 1'b0;
+      refr_cfg.quiesce_sr  = 1'b0;
+      refr_cfg.pd_idle     = '0;
+      refr_cfg.sr_idle     = '0;
+      refr_tim.refi        = TIM_W'(cfg.d5_tim.refi);
+      refr_tim.rfc         = TIM_W'(cfg.d5_tim.rfc);
+    end
+  end
+
   ard_refresh #(
     .CFG(CFG)
   ) u_refresh (
     .i_clk                  (i_clk),
     .i_rst_n                (be_rst_n),
-    .i_cfg                  (cfg.refr),
-    .i_tim                  (cfg.tim),
+    .i_cfg                  (refr_cfg),
+    .i_tim                  (refr_tim),
     .i_rank_en              (cfg.dfi.rank_en[NR-1:0]),
     // DRAM initialized: the DFI sequencer's list done, or skipped (init_skip) and settled
     .i_dram_ready           (seq_init_done),
@@ -603,7 +677,8 @@ module ard_channel
   // CKE: low while the initialization list holds it low, else the refresh manager's level.
   assign cke = refresh_cke & seq_cke;
 
-  // The timing engine takes tRFC of the programmed fine-granularity refresh mode.
+  // The timing engine takes tRFC of the programmed fine-granularity refresh mode (at DDR5 the
+  // DDR5 engine and the scheduler read the DDR5 timing registers themselves).
   always_comb begin
     tim_ref     = cfg.tim;
     tim_ref.rfc = refresh_rfc;
@@ -673,21 +748,41 @@ module ard_channel
     .o_wait_pause          (wait_pause)
   );
 
-  ard_timing #(
-    .CFG(CFG)
-  ) u_timing (
-    .i_clk     (i_clk),
-    .i_rst_n   (be_rst_n),
-    .i_tim     (tim_ref),
-    .i_dfi     (cfg.dfi),
-    .i_row_cmd (row_cmd),
-    .i_col_cmd (col_cmd),
-    .o_act_ok  (tm_act_ok),
-    .o_pre_ok  (tm_pre_ok),
-    .o_rd_ok   (tm_rd_ok),
-    .o_wr_ok   (tm_wr_ok),
-    .o_rank_ok (tm_rank_ok)
-  );
+  // Timing engine: the DDR4 one, or at DDR5 the DDR5 engine on the DDR5 form of the same
+  // issued commands, with its answers mapped onto the scheduler's (ard_channel_ddr5_tim).
+  if (CFG.PROTO == PROTO_DDR5) begin : g_tim_ddr5
+    ard_channel_ddr5_tim #(
+      .CFG(CFG)
+    ) u_timing (
+      .i_clk     (i_clk),
+      .i_rst_n   (be_rst_n),
+      .i_tim     (cfg.d5_tim),
+      .i_rank_en (cfg.dfi.rank_en[NR-1:0]),
+      .i_row_cmd (row_cmd),
+      .i_col_cmd (col_cmd),
+      .o_act_ok  (tm_act_ok),
+      .o_pre_ok  (tm_pre_ok),
+      .o_rd_ok   (tm_rd_ok),
+      .o_wr_ok   (tm_wr_ok),
+      .o_rank_ok (tm_rank_ok)
+    );
+  end else begin : g_tim_ddr4
+    ard_timing #(
+      .CFG(CFG)
+    ) u_timing (
+      .i_clk     (i_clk),
+      .i_rst_n   (be_rst_n),
+      .i_tim     (tim_ref),
+      .i_dfi     (cfg.dfi),
+      .i_row_cmd (row_cmd),
+      .i_col_cmd (col_cmd),
+      .o_act_ok  (tm_act_ok),
+      .o_pre_ok  (tm_pre_ok),
+      .o_rd_ok   (tm_rd_ok),
+      .o_wr_ok   (tm_wr_ok),
+      .o_rank_ok (tm_rank_ok)
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Command integrity monitor: between the scheduler's registered commands and the DFI command
@@ -767,36 +862,89 @@ module ard_channel
     .o_fault_tim_copy_par (cim_fault_tim_copy_par)
   );
 
-  ard_dfi_cmd #(
-    .CFG(CFG)
-  ) u_dfi_cmd (
-    .i_clk             (i_clk),
-    .i_rst_n           (be_rst_n),
-    .i_dfi             (cfg.dfi),
-    .i_tim             (cfg.tim),
-    .i_row_cmd         (cim_row_cmd),
-    .i_col_cmd         (cim_col_cmd),
-    .i_par_inv         (cim_par_inv),
-    .i_wr_drop         (col_cmd.valid && is_wr_cmd(col_cmd.cmd) && !cim_col_cmd.valid),
-    .i_wr_drop_phase   (col_cmd.phase),
-    .i_cke             (cke),          // initialization list and refresh/power manager
-    .i_reset_n         (seq_reset_n),
-    .o_dfi_address     (o_dfi_address),
-    .o_dfi_bank        (o_dfi_bank),
-    .o_dfi_bg          (o_dfi_bg),
-    .o_dfi_act_n       (o_dfi_act_n),
-    .o_dfi_ras_n       (o_dfi_ras_n),
-    .o_dfi_cas_n       (o_dfi_cas_n),
-    .o_dfi_we_n        (o_dfi_we_n),
-    .o_dfi_cs_n        (o_dfi_cs_n),
-    .o_dfi_cke         (o_dfi_cke),
-    .o_dfi_odt         (o_dfi_odt),
-    .o_dfi_reset_n     (o_dfi_reset_n),
-    .o_dfi_parity_in   (o_dfi_parity_in),
-    .o_dfi_rddata_en   (o_dfi_rddata_en),
-    .o_dfi_rddata_cs_n (o_dfi_rddata_cs_n),
-    .o_wrdata_mask     (cim_wrdata_mask)
-  );
+  // DFI command stage: the DDR4 one, or at DDR5 the DDR5 stage with the BL16 read data enable
+  // and the blocked-WR mask (ard_channel_ddr5_dfi). At DDR5 the DDR4-only command outputs are
+  // held at their inactive levels: address, bank and bank group low, ACT_n, RAS_n, CAS_n and
+  // WE_n high, CKE and ODT low (DDR5 has no CKE pin, and its ODT is set by mode registers).
+  // o_dfi_ca is zero at DDR4. ph0_busy: phase 0 of the scheduler's next commands is taken by
+  // the second CA word of a phase-3 two-cycle command (always low at DDR4).
+  logic cim_wr_drop;  // a WR of the scheduler that the monitor blocked
+
+  assign cim_wr_drop = col_cmd.valid && is_wr_cmd(col_cmd.cmd) && !cim_col_cmd.valid;
+
+  if (CFG.PROTO == PROTO_DDR5) begin : g_dfi_ddr5
+    ard_channel_ddr5_dfi #(
+      .CFG(CFG)
+    ) u_dfi_cmd (
+      .i_clk             (i_clk),
+      .i_rst_n           (be_rst_n),
+      .i_dfi             (cfg.dfi),
+      .i_row_cmd         (cim_row_cmd),
+      .i_col_cmd         (cim_col_cmd),
+      .i_par_inv         (cim_par_inv),
+      .i_wr_drop         (cim_wr_drop),
+      .i_wr_drop_phase   (col_cmd.phase),
+      .i_reset_n         (seq_reset_n),
+      .o_ph0_busy        (ph0_busy),
+      .o_dfi_ca          (o_dfi_ca),
+      .o_dfi_cs_n        (o_dfi_cs_n),
+      .o_dfi_parity_in   (o_dfi_parity_in),
+      .o_dfi_reset_n     (o_dfi_reset_n),
+      .o_dfi_rddata_en   (o_dfi_rddata_en),
+      .o_dfi_rddata_cs_n (o_dfi_rddata_cs_n),
+      .o_wrdata_mask     (cim_wrdata_mask)
+    );
+
+    assign o_dfi_address = '0;
+    assign o_dfi_bank    = '0;
+    assign o_dfi_bg      = '0;
+    assign o_dfi_act_n   = '1;
+    assign o_dfi_ras_n   = '1;
+    assign o_dfi_cas_n   = '1;
+    assign o_dfi_we_n    = '1;
+    assign o_dfi_cke     = '0;
+    assign o_dfi_odt     = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // (DDR5 has no CKE: the refresh manager's and the DFI sequencer's levels are not used)
+    logic unused_cke;
+    assign unused_cke = ^cke;
+    // verilator lint_on UNUSEDSIGNAL
+  end else begin : g_dfi_ddr4
+    ard_dfi_cmd #(
+      .CFG(CFG)
+    ) u_dfi_cmd (
+      .i_clk             (i_clk),
+      .i_rst_n           (be_rst_n),
+      .i_dfi             (cfg.dfi),
+      .i_tim             (cfg.tim),
+      .i_row_cmd         (cim_row_cmd),
+      .i_col_cmd         (cim_col_cmd),
+      .i_par_inv         (cim_par_inv),
+      .i_wr_drop         (cim_wr_drop),
+      .i_wr_drop_phase   (col_cmd.phase),
+      .i_cke             (cke),          // initialization list and refresh/power manager
+      .i_reset_n         (seq_reset_n),
+      .o_dfi_address     (o_dfi_address),
+      .o_dfi_bank        (o_dfi_bank),
+      .o_dfi_bg          (o_dfi_bg),
+      .o_dfi_act_n       (o_dfi_act_n),
+      .o_dfi_ras_n       (o_dfi_ras_n),
+      .o_dfi_cas_n       (o_dfi_cas_n),
+      .o_dfi_we_n        (o_dfi_we_n),
+      .o_dfi_cs_n        (o_dfi_cs_n),
+      .o_dfi_cke         (o_dfi_cke),
+      .o_dfi_odt         (o_dfi_odt),
+      .o_dfi_reset_n     (o_dfi_reset_n),
+      .o_dfi_parity_in   (o_dfi_parity_in),
+      .o_dfi_rddata_en   (o_dfi_rddata_en),
+      .o_dfi_rddata_cs_n (o_dfi_rddata_cs_n),
+      .o_wrdata_mask     (cim_wrdata_mask)
+    );
+
+    assign o_dfi_ca = '0;
+    assign ph0_busy = 1'b0;
+  end
 
   // The write data of a WR that the monitor blocked stays off the DFI (the write path sends
   // the data of every WR of the scheduler).
@@ -941,7 +1089,8 @@ module ard_channel
   logic                          port_wr_grant;  // a port write granted by the arbiter
 
   ard_scrub #(
-    .CFG(CFG)
+    .CFG   (CFG),
+    .CH_IDX(CH_IDX)
   ) u_scrub (
     .i_clk               (i_clk),
     .i_rst_n             (be_rst_n),
@@ -1088,7 +1237,7 @@ module ard_channel
   assign o_row_cmd = row_cmd;
   assign o_col_cmd = col_cmd;
   assign o_seq_mpr_rd_ack = seq_mpr_rd_ack;
-  assign o_seq_mnt_ack = mnt_ack[MNT_DFI_SEQ];
+  assign o_seq_mnt_ack = mnt_ack[MNT_DFI_SEQ] || seq_mnt_drop;
 
   // Unit-owned registers of the channel: each unit returns zero outside its own addresses.
   assign o_reg_rdata = cim_reg_rdata | refresh_reg_rdata | scrub_unit_rdata;
@@ -1103,8 +1252,9 @@ module ard_channel
     o_event.rd_beats     = rd_beats;
     o_event.wr_beats     = wr_beats;
     o_event.act          = row_cmd.valid && (row_cmd.cmd == CMD_ACT);
-    o_event.pre          = (row_cmd.valid && ((row_cmd.cmd == CMD_PRE) || (row_cmd.cmd == CMD_PREA)))
-                        || (col_cmd.valid && ((col_cmd.cmd == CMD_RDA) || (col_cmd.cmd == CMD_WRA)));
+    o_event.pre          =
+        (row_cmd.valid && ((row_cmd.cmd == CMD_PRE) || (row_cmd.cmd == CMD_PREA))) ||
+        (col_cmd.valid && ((col_cmd.cmd == CMD_RDA) || (col_cmd.cmd == CMD_WRA)));
     o_event.rd           = col_cmd.valid && is_rd_cmd(col_cmd.cmd);
     o_event.wr           = col_cmd.valid && is_wr_cmd(col_cmd.cmd);
     o_event.row_hit      = row_hit_event;
@@ -1154,6 +1304,18 @@ module ard_channel
   // A maintenance acknowledge comes with its command in the scheduler's row slot, the cycle
   // that the requesters (refresh manager, DFI sequencer, alert recovery) drop their request.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|mnt_ack) |-> row_cmd.valid);
+  if (CFG.PROTO == PROTO_DDR5) begin : g_ddr5_assert
+    // A PREA of the alert recovery names one existing rank in either form (rec_mnt_of).
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (cim_mnt_valid && (cim_mnt_cmd.cmd == CMD_PREA))
+                     |-> ((cim_mnt_cmd.bg == '0) && (cim_mnt_cmd.ba == '0) &&
+                          (cim_mnt_cmd.rank != '1) && ((NR > 1) || (cim_mnt_cmd.rank == '0))));
+  end
+  // DDR5: while phase 0 is taken by a held second CA word, no command of either slot reaches
+  // the DFI command stage on phase 0 (the scheduler leaves it free: its phase-0 input).
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ph0_busy |-> !(cim_row_cmd.valid && (cim_row_cmd.phase == '0)) &&
+                                !(cim_col_cmd.valid && (cim_col_cmd.phase == '0)));
 `endif
 
 endmodule

@@ -607,6 +607,10 @@ module ard_ddrc
   logic                                  port_wr_grant;  // a port write granted by the arbiter
   // DFI outputs of each channel
   logic [NCH-1:0][DFI_PHASES-1:0][DFI_ADDR_W-1:0] ch_dfi_address;
+  // verilator lint_off UNUSEDSIGNAL
+  // (the DDR5 CA word of a channel, zero at DDR4: this top level has no CA port)
+  logic [NCH-1:0][DFI_PHASES-1:0][ard_ddr5_cmd_pkg::D5_CA_W-1:0] ch_dfi_ca;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NCH-1:0][DFI_PHASES-1:0][BA_W-1:0]       ch_dfi_bank;
   logic [NCH-1:0][DFI_PHASES-1:0][BG_W-1:0]       ch_dfi_bg;
   logic [NCH-1:0][DFI_PHASES-1:0]                 ch_dfi_act_n;
@@ -746,6 +750,7 @@ module ard_ddrc
       .o_seq_mpr_rd_ack         (seq_mpr_rd_ack[c]),
       .i_seq_mpr_rd_window      (seq_mpr_rd_window),
       .o_dfi_address            (ch_dfi_address[c]),
+      .o_dfi_ca                 (ch_dfi_ca[c]),
       .o_dfi_bank               (ch_dfi_bank[c]),
       .o_dfi_bg                 (ch_dfi_bg[c]),
       .o_dfi_act_n              (ch_dfi_act_n[c]),
