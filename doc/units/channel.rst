@@ -211,18 +211,20 @@ refresh manager        ``ard_refresh`` as at DDR4, its REF issued as REFab. What
                        ``gb_rank`` of its global bank (the rank field at DDR4, so DDR4 is
                        unchanged). Its per-rank outputs (CKE, rank block) and the scheduler's
                        wait-counter pause are indexed by the rank, 0 to ``NUM_RANKS`` - 1.
-maintenance requests   the refresh manager and the DFI sequencer name a rank command's rank in
-                       the rank field, as at DDR4; at DDR5 the channel converts their commands
-                       to bank 0 of the rank (``{rank, bg, ba} = rank_gb(CFG, rank)``,
-                       function ``mnt_of``). The alert recovery asks for its own PREA of each
-                       rank with a plain rank and re-issues history entries that are the
-                       scheduler's commands, already in the DDR5 form; with at most two ranks
-                       the two forms of a PREA differ (bank fields zero, the rank in bit 0 or
-                       in bit 1 of the rank field), so ``rec_mnt_of`` brings a recovery PREA
-                       to the DDR5 form from either and passes every other kind unchanged
-                       (asserted). An MRS becomes MRW in ``d5_row_of`` (row[7:0] OP,
-                       row[15:8] MRA, row[16] CW: the DFI sequencer's request must carry them
-                       so).
+maintenance requests   a rank command names bank 0 of its rank (``{rank, bg, ba} =
+                       rank_gb(CFG, rank)``); the refresh manager forms its requests so in
+                       both protocols (at DDR4 that is the rank field with zero bank fields,
+                       as before). The alert recovery asks for its own PREA of each rank with
+                       the rank in the rank field and re-issues history entries that are the
+                       scheduler's commands, already in that form; a DFI sequencer may name
+                       the rank either way. With at most two ranks the two forms of a rank
+                       command differ (bank fields zero, the rank in bit 0 or in bit 1 of the
+                       rank field), so at DDR5 the channel brings every rank command of the
+                       recovery and of the sequencer to bank 0 of its rank from either form
+                       (function ``rank_cmd_of``; ACT and PRE pass unchanged) and asserts that
+                       such a command has zero bank fields and an existing rank. An MRS
+                       becomes MRW in ``d5_row_of`` (row[7:0] OP, row[15:8] MRA, row[16] CW:
+                       the DFI sequencer's request must carry them so).
 ZQCL, ZQCS             have no DDR5 form: a DDR5 channel acknowledges a request of the DFI
                        sequencer without a DDR5 form (ZQCL, ZQCS and any power-down or
                        self-refresh kind) in the cycle it sees it and drops it
@@ -281,15 +283,15 @@ not built there).
 Assertions
 ==========
 
-The units carry their own assertions. The channel module adds three on the joints of two units:
+The units carry their own assertions. The channel module adds four on the joints of two units:
 a maintenance acknowledge of the scheduler comes with its command in the scheduler's row slot;
 while the DDR5 command stage holds the second CA word of a phase-3 command (``ph0_busy``), no
 command of the monitor's output uses phase 0 (always true at DDR4, where ``ph0_busy`` is low);
-at DDR5, a PREA of the alert recovery has zero bank fields and names an existing rank in either
-of its two forms (below). ``ard_channel_ddr5_tim`` asserts that every row command of the
-scheduler has a DDR5 form; ``ard_channel_ddr5_dfi`` that every command of the monitor has one
-and that the read data enable selects at most one rank per phase and is high exactly when one is
-selected.
+at DDR5, a rank command of the alert recovery, and one of the DFI sequencer, has zero bank
+fields and names an existing rank in either of its two forms (section "DDR5").
+``ard_channel_ddr5_tim`` asserts that every row command of the scheduler has a DDR5 form;
+``ard_channel_ddr5_dfi`` that every command of the monitor has one and that the read data
+enable selects at most one rank per phase and is high exactly when one is selected.
 
 Verification
 ============

@@ -125,20 +125,20 @@ degraded coverage (it enabled the state in the first place).
 Patrol scrub
 ============
 
-The walker covers the box between SCRUB_START and SCRUB_END: column fastest, then bank
-{BG, BA}, then row, then the ranks of SCRUB_RANKS (and populated). Each field counts up with
-wrap-around until it equals its end value. The fields are those of the controller line
-address of the protocol: at server-ddr5 the walk stays in its subchannel (bit 31 = the channel
-module's ``CH_IDX``) and counts the 32 banks of a rank {BG[2:0], BA} in bits 29:25, row R16..R0
-in bits 23:7 and the column in bits 6:0, the rank in bit 30 and bit 24 zero; SCRUB_END resets to
-``0x3EFF_FFFF`` there (``doc/units/channel.rst``, "DDR5"). ``ard_scrub_rate`` gives read credits: one every
-SCRUB_INTERVAL cycles, or, with SCRUB_CTRL[3], L credits per T = SCRUB_PASS_TIME x 65,536
-cycles, L being the lines of the range (column, bank and row spans with wrap-around, times the
-ranks; three register stages with two small multiplies). No divider: every second cycle an
-accumulator adds 2L, and each time it reaches T it loses T and gives one credit. Credits
-saturate at four, so a stalled patrol catches up on four lines at most. With a credit, a free
-write-back entry and no entry already holding the line, the read is inserted and the entry
-allocated. The report of a scrub read with ``last`` set decides: CE, write the
+The walker covers the box between SCRUB_START and SCRUB_END: column fastest, then bank {BG, BA},
+then row, then the ranks of SCRUB_RANKS (and populated). Each field counts up with wrap-around
+until it equals its end value. The fields are those of the controller line address of the
+protocol: at server-ddr5 the walk stays in its subchannel (bit 31 = the channel module's
+``CH_IDX``) and counts the 32 banks of a rank {BG[2:0], BA} in bits 29:25, row R16..R0 in bits
+23:7 and the column in bits 6:0, the rank in bit 30 and bit 24 zero; SCRUB_END resets to
+``0x3EFF_FFFF`` there (``doc/units/channel.rst``, "DDR5"). ``ard_scrub_rate`` gives read
+credits: one every SCRUB_INTERVAL cycles, or, with SCRUB_CTRL[3], L credits per T =
+SCRUB_PASS_TIME x 65,536 cycles, L being the lines of the range (column, bank and row spans with
+wrap-around, times the ranks; three register stages with two small multiplies). No divider:
+every second cycle an accumulator adds 2L, and each time it reaches T it loses T and gives one
+credit. Credits saturate at four, so a stalled patrol catches up on four lines at most. With a
+credit, a free write-back entry and no entry already holding the line, the read is inserted and
+the entry allocated. The report of a scrub read with ``last`` set decides: CE, write the
 corrected line back; UE, write it back poisoned when SCRUB_CTRL[2] is set, else leave it; NONE,
 ADDR, POISON: nothing. After the last line of the range, no read is inserted until every patrol
 entry is free; then SCRUB_STATUS counts the pass and IRQ_SCRUB_DONE pulses (with SCRUB_CTRL[1]

@@ -478,7 +478,9 @@ module ard_refresh
     o_mnt_cmd        = '0;
     o_mnt_cmd.valid  = mnt_valid_r;
     o_mnt_cmd.cmd    = mnt_cmd_r;
-    o_mnt_cmd.rank   = RANK_W'(mnt_rank_r);
+    // A rank command names bank 0 of its rank (rank_gb: the rank field at DDR4, the top bit of
+    // the global bank index at DDR5).
+    {o_mnt_cmd.rank, o_mnt_cmd.bg, o_mnt_cmd.ba} = rank_gb(CFG, RANK_W'(mnt_rank_r));
     o_mnt_urgent     = mnt_valid_r && rank_urgent[mnt_rank_r];
     for (int r = 0; r < NR; r++) begin
       // Taken: held by the request register, or picked into it at this edge.

@@ -502,29 +502,19 @@ module ard_channel
   row_cmd_t cim_mnt_cmd;
   logic     cim_mnt_urgent;
 
-  // At DDR5 (doc/units/ddr5.rst, "Controller line address and commands at server-ddr5") a
-  // rank command names bank 0 of its rank by the global bank index across {rank, bg, ba}. The
-  // refresh manager and the DFI sequencer name the rank in the rank field, as at DDR4, so the
-  // channel converts their commands (rank_gb); every maintenance command is a rank command
-  // (REF, PREA, MRS, ZQ, power-down, self-refresh). A DDR4 command passes unchanged.
-  function automatic row_cmd_t mnt_of(input row_cmd_t c);
+  // A rank command (REF, PREA, MRS, ZQ, power-down, self-refresh) names bank 0 of its rank by
+  // the global bank index across {rank, bg, ba} (doc/units/ddr5.rst, "Controller line address
+  // and commands at server-ddr5"; rank_gb). The refresh manager does so. The alert recovery
+  // asks for its own PREA of each rank with the rank in the rank field and re-issues history
+  // entries, which are the scheduler's commands and already in that form; a DFI sequencer may
+  // name the rank either way. At DDR5 (at most two ranks) the two forms of a rank command
+  // differ: bank fields zero in both, the rank in rank[0] (rank field) or rank[1] (global bank
+  // index bit 5), so rank_cmd_of brings a rank command of either form to bank 0 of its rank.
+  // ACT and PRE, and every command at DDR4, pass unchanged.
+  function automatic row_cmd_t rank_cmd_of(input row_cmd_t c);
     row_cmd_t d;
     d = c;
-    if (CFG.PROTO == PROTO_DDR5) begin
-      {d.rank, d.bg, d.ba} = rank_gb(CFG, c.rank);
-    end
-    return d;
-  endfunction
-
-  // The alert recovery requests two kinds: its own PREA of each rank, which names the rank in
-  // the rank field, and the re-issue of history entries, which are the scheduler's commands and
-  // already in the DDR5 form. At DDR5 (at most two ranks) the two forms of a PREA differ: bank
-  // fields zero in both, the rank in rank[0] (plain) or rank[1] (global bank index bit 5), so
-  // the PREA is brought to the DDR5 form from either; every other kind passes unchanged.
-  function automatic row_cmd_t rec_mnt_of(input row_cmd_t c);
-    row_cmd_t d;
-    d = c;
-    if ((CFG.PROTO == PROTO_DDR5) && (c.cmd == CMD_PREA)) begin
+    if ((CFG.PROTO == PROTO_DDR5) && (c.cmd != CMD_ACT) && (c.cmd != CMD_PRE)) begin
       {d.rank, d.bg, d.ba} = rank_gb(CFG, RANK_W'(c.rank[1] | c.rank[0]));
     end
     return d;
@@ -540,7 +530,7 @@ module ard_channel
   d5_row_cmd_t seq_mnt_d5;  // the DDR5 form of the sequencer's request
   // verilator lint_on UNUSEDSIGNAL
 
-  assign seq_mnt_d5   = d5_row_of(mnt_of(seq_mnt_cmd));
+  assign seq_mnt_d5   = d5_row_of(rank_cmd_of(seq_mnt_cmd));
   assign seq_mnt_drop = (CFG.PROTO == PROTO_DDR5) && seq_mnt_valid && !seq_mnt_d5.valid;
 
   always_comb begin
@@ -548,13 +538,13 @@ module ard_channel
     mnt_cmd                 = '0;
     mnt_urgent              = '0;
     mnt_valid[MNT_REFRESH]  = refresh_mnt_valid;
-    mnt_cmd[MNT_REFRESH]    = mnt_of(refresh_mnt_cmd);
+    mnt_cmd[MNT_REFRESH]    = refresh_mnt_cmd;
     mnt_urgent[MNT_REFRESH] = refresh_mnt_urgent;
     mnt_valid[MNT_DFI_SEQ]  = seq_mnt_valid && !seq_mnt_drop;
-    mnt_cmd[MNT_DFI_SEQ]    = mnt_of(seq_mnt_cmd);
+    mnt_cmd[MNT_DFI_SEQ]    = rank_cmd_of(seq_mnt_cmd);
     mnt_urgent[MNT_DFI_SEQ] = seq_mnt_urgent;
     mnt_valid[MNT_RECOVERY]  = cim_mnt_valid;
-    mnt_cmd[MNT_RECOVERY]    = rec_mnt_of(cim_mnt_cmd);
+    mnt_cmd[MNT_RECOVERY]    = rank_cmd_of(cim_mnt_cmd);
     mnt_urgent[MNT_RECOVERY] = cim_mnt_urgent;
   end
 
@@ -1305,11 +1295,16 @@ module ard_channel
   // that the requesters (refresh manager, DFI sequencer, alert recovery) drop their request.
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|mnt_ack) |-> row_cmd.valid);
   if (CFG.PROTO == PROTO_DDR5) begin : g_ddr5_assert
-    // A PREA of the alert recovery names one existing rank in either form (rec_mnt_of).
+    // A rank command of the alert recovery or the DFI sequencer names an existing rank with zero
+    // bank fields, in either form (rank_cmd_of).
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (cim_mnt_valid && (cim_mnt_cmd.cmd == CMD_PREA))
+                     (cim_mnt_valid && (cim_mnt_cmd.cmd != CMD_ACT) && (cim_mnt_cmd.cmd != CMD_PRE))
                      |-> ((cim_mnt_cmd.bg == '0) && (cim_mnt_cmd.ba == '0) &&
                           (cim_mnt_cmd.rank != '1) && ((NR > 1) || (cim_mnt_cmd.rank == '0))));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     seq_mnt_valid |-> ((seq_mnt_cmd.bg == '0) && (seq_mnt_cmd.ba == '0) &&
+                                        (seq_mnt_cmd.rank != '1) &&
+                                        ((NR > 1) || (seq_mnt_cmd.rank == '0))));
   end
   // DDR5: while phase 0 is taken by a held second CA word, no command of either slot reaches
   // the DFI command stage on phase 0 (the scheduler leaves it free: its phase-0 input).
