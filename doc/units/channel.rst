@@ -254,16 +254,25 @@ assertions report. The write path's and the read return path's DDR5
 data (320-bit DFI data over two cycles, the two codewords) are those units' (``ard_wrpath``,
 ``ard_rdret``); the channel passes its DFI data and the command streams to them unchanged.
 
-What was run at DDR5 (tree of this page's commit, not a test): a scratch top in the build
-folder (not in the repository) instantiating ``ard_channel #(.CFG(CFG_SERVER_DDR5_CTRL),
-.CH_IDX(1))`` with every port, checked with ``verilator --lint-only -Wall
-lint/verilator_waivers.vlt -f rtl/ard_rtl.f`` (no warning apart from package constants that the
-channel alone leaves unused), ``slang -f rtl/ard_rtl.f`` (clean in the channel, its adapters,
-the refresh manager and the scrub unit; the DDR4 monitor's shadow state ``ard_cim_state`` at
-DDR5 gives two index-out-of-range errors, which the monitor's DDR5 form removes) and Yosys
-``read_slang`` (with ``-Wno-index-oob`` for that reason), ``hierarchy -check``, ``proc``,
-``flatten``, no latch and ``check -assert -noinit`` (0 problems). No simulation of a DDR5
-channel was run: the server-ddr5 top level and its tests are not in this tree.
+What was run at DDR5, on the tree of commit ``85ca3c5`` (no simulation of a whole DDR5 channel:
+the server-ddr5 top level and its tests are not in that tree). A scratch top in the build folder
+(not in the repository) instantiates ``ard_channel #(.CFG(CFG_SERVER_DDR5_CTRL), .CH_IDX(1))``
+with every port:
+
+* ``verilator --lint-only -Wall lint/verilator_waivers.vlt -f rtl/ard_rtl.f`` with that top: no
+  warning apart from package constants that the channel alone leaves unused;
+* ``slang -f rtl/ard_rtl.f`` with that top: clean in the channel, its adapters, the refresh
+  manager and the scrub unit; the DDR4 monitor's shadow state (``ard_cim_state``) gives two
+  index-out-of-range errors at DDR5, which its DDR5 form is to remove;
+* Yosys ``read_slang`` (with ``-Wno-index-oob`` for that reason), ``hierarchy -check``,
+  ``proc``, ``flatten``, no latch cell and ``check -assert -noinit``: 0 problems.
+
+DDR4 unchanged: Yosys ``equiv_make``, ``equiv_simple -seq 3``, ``equiv_induct -seq 3`` and
+``equiv_status -assert`` prove ``ard_refresh`` (5,863 equivalence cells), ``ard_scrub_walk``
+(125) and ``ard_scrub_rate`` (293) of this tree equivalent to those of the tree before the DDR5
+changes (``5f905e8``) at server-rdimm (their default parameter); the other DDR4 changes of the
+channel module are conversions that are the identity at DDR4 and generate branches that keep
+the DDR4 instances and their connections.
 
 Elaboration checks
 ==================
