@@ -305,8 +305,36 @@ enable selects at most one rank per phase and is high exactly when one is select
 Verification
 ============
 
-The channel module has no bench of its own: every top-level test of both DDR4 configurations
-runs through it (``doc/testplan.rst``). The testbench's queue-insert probes for the request
+Every top-level test of both DDR4 configurations runs through the channel module
+(``doc/testplan.rst``). Its DDR5 parts have a unit bench, ``unit.chan5`` (``dv/unit/chan5``,
+seeds 1 to 3); a bench of the whole channel module at DDR5 (queue inserts and write-buffer
+writes against the DFI agent's DDR5 device model) is not built. ``tb_chan5`` runs three parts:
+
+* DFI: ``ard_channel_ddr5_dfi`` on 8,000 cycles of random legal ``row_cmd_t`` / ``col_cmd_t``
+  commands (ACT, PRE, PREA, REF, MRS, RD, RDA, WR, WRA, rank commands on bank 0 of their rank,
+  two-cycle commands on any phase, phase 0 left free after a phase-3 start), CA parity on and
+  inverted on about 2 % of the phases, blocked-WR pulses and RESET_n changes, with random
+  ``trddata_en`` (10 to 120 phases) and ``tphy_wrlat`` (12 to 72). The DFI agent's DDR5 decoder
+  (``ard_ddr5_decode``, written from the DDR5 truth table) decodes the DFI phases; every
+  command is compared in order with what was sent (kind, nCK, rank, bank group, bank, row,
+  column, BL*, WR_Partial, MRA, OP, CW), the parity errors with the inverted phases, and every
+  phase's read data enable and rank, write-data mask, RESET_n and ``o_ph0_busy`` with the
+  bench's expectation (8 phases from ``trddata_en`` or ``tphy_wrlat`` after the command's
+  phase). The run fails unless all nine kinds were sent.
+* Timing: ``ard_channel_ddr5_tim`` with the test plan's DDR5-3200 set: the rank classes
+  without a DDR5 form are blocked in every cycle, REF, PREA and MRS are free on an idle
+  subchannel, a REFab of rank 1 blocks REF and ACT of rank 1 and neither of rank 0, and rank 1
+  is free again between tRFC - 3 and tRFC cycles after it (116 of 118: the answers are for the
+  commands two cycles ahead); the per-bank answers equal the engine's.
+* Walker: ``ard_scrub_walk`` at server-ddr5 with ``CH_IDX`` 1 and at server-rdimm, 60 random
+  boxes (every corner bit random, spans with wrap-around, bit 24 of the DDR5 end corner flipped
+  in a third of them) and rank masks, two passes each, every address and ``o_last`` against
+  ``chan5_walk_ref``, which assembles the addresses field by field from the two layouts.
+
+Run on the tree of the commit that adds the bench (``python3 dv/run_tests.py --build build/u
+--jobs 2 --only unit.chan5``): seeds 1 to 3 pass (about 7,100 commands, 1,200 read bursts and
+46,000 to 78,000 walker steps per seed). Its first run failed on a fault of the bench (the
+expected commands of a cycle were queued row first, not in phase order), which was fixed. The testbench's queue-insert probes for the request
 waits read the arbiter's insert nets at ``u_ddrc`` (``rq_ins_valid[0]``, ``wq_ins_valid[0]``)
 and the read queue's maintenance insert at ``u_ddrc.g_ch[0].u_channel.u_rdq``.
 
