@@ -334,7 +334,16 @@ writes against the DFI agent's DDR5 device model) is not built. ``tb_chan5`` run
 Run on the tree of the commit that adds the bench (``python3 dv/run_tests.py --build build/u
 --jobs 2 --only unit.chan5``): seeds 1 to 3 pass (about 7,100 commands, 1,200 read bursts and
 46,000 to 78,000 walker steps per seed). Its first run failed on a fault of the bench (the
-expected commands of a cycle were queued row first, not in phase order), which was fixed. The testbench's queue-insert probes for the request
+expected commands of a cycle were queued row first, not in phase order), which was fixed.
+Planted faults, each in a copy of the tree and run on seed 1: the DDR5 walker's row made 18 bits
+wide fails the bench (walker part); ``RCMD_REF`` taking the MRW answer instead of REFab passes
+it, as both are blocked for tRFC after a REFab: the timing part does not tell REF from MRW (an
+MRW followed by REF within tMRD would). The BL16 read enable shortened to 4 phases was not run.
+
+DDR4 after these changes (tree ``85ca3c5`` with the bench, ``python3 dv/run_tests.py --build
+build/d4 --jobs 2 --only`` each of ``top.automotive_x8.smoke.s``, ``top.server_rdimm.smoke.s``,
+``top.server_rdimm.perf_seq.s``, ``top.server_rdimm.refresh.s``): 5 of 5 runs pass; the other
+DDR4 tests were not run on this tree. The testbench's queue-insert probes for the request
 waits read the arbiter's insert nets at ``u_ddrc`` (``rq_ins_valid[0]``, ``wq_ins_valid[0]``)
 and the read queue's maintenance insert at ``u_ddrc.g_ch[0].u_channel.u_rdq``.
 
