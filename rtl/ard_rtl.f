@@ -97,6 +97,8 @@ rtl/wrpath/ard_wrpath_wdata.sv
 rtl/wrpath/ard_wrpath_fwd.sv
 rtl/wrpath/ard_wrpath.sv
 rtl/rdret/ard_rdret_hold.sv
+rtl/rdret/ard_rdret_dec.sv
+rtl/rdret/ard_rdret_ddr5.sv
 rtl/rdret/ard_rdret.sv
 rtl/cim/ard_cim_cnt.sv
 rtl/cim/ard_cim_tcopy.sv

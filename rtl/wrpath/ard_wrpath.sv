@@ -18,6 +18,7 @@
 module ard_wrpath
   import ard_pkg::*;
   import ard_csr_pkg::*;
+  import ard_ddr5_pkg::*;
 #(
   parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
@@ -174,32 +175,123 @@ module ard_wrpath
   logic             wr_poison_set;
   logic [IDX_W-1:0] wr_poison_idx;
 
-  ard_wrpath_wdata #(
-    .CFG(CFG)
-  ) u_wdata (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_tphy_wrlat       (i_dfi.tphy_wrlat),
-    .i_wr_crc_en        (i_dfi.wr_crc_en),
-    .i_fold_en          (i_ecc.addr_fold_en),
-    .i_inject           (i_inject),
-    .i_col_cmd          (i_col_cmd),
-    .i_row_poison       (row_poison_r),
-    .i_row_addr_par     (row_addr_par_r),
-    .o_rd_req           (wr_rd_req),
-    .o_rd_idx           (wr_rd_idx),
-    .i_rd_data          (dec_data),
-    .i_rd_mask          (dec_mask),
-    .i_rd_par           (dec_par),
-    .i_rd_ue            (dec_ue),
-    .o_poison_set_valid (wr_poison_set),
-    .o_poison_set_idx   (wr_poison_idx),
-    .o_dfi_wrdata       (o_dfi_wrdata),
-    .o_dfi_wrdata_en    (o_dfi_wrdata_en),
-    .o_dfi_wrdata_cs_n  (o_dfi_wrdata_cs_n),
-    .o_enc_par_err      (o_enc_par_err),
-    .o_wr_beats         (o_wr_beats)
-  );
+  if (CFG.PROTO == PROTO_DDR4) begin : g_wdata_ddr4
+    ard_wrpath_wdata #(
+      .CFG(CFG)
+    ) u_wdata (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_tphy_wrlat       (i_dfi.tphy_wrlat),
+      .i_wr_crc_en        (i_dfi.wr_crc_en),
+      .i_fold_en          (i_ecc.addr_fold_en),
+      .i_inject           (i_inject),
+      .i_col_cmd          (i_col_cmd),
+      .i_row_poison       (row_poison_r),
+      .i_row_addr_par     (row_addr_par_r),
+      .o_rd_req           (wr_rd_req),
+      .o_rd_idx           (wr_rd_idx),
+      .i_rd_data          (dec_data),
+      .i_rd_mask          (dec_mask),
+      .i_rd_par           (dec_par),
+      .i_rd_ue            (dec_ue),
+      .o_poison_set_valid (wr_poison_set),
+      .o_poison_set_idx   (wr_poison_idx),
+      .o_dfi_wrdata       (o_dfi_wrdata),
+      .o_dfi_wrdata_en    (o_dfi_wrdata_en),
+      .o_dfi_wrdata_cs_n  (o_dfi_wrdata_cs_n),
+      .o_enc_par_err      (o_enc_par_err),
+      .o_wr_beats         (o_wr_beats)
+    );
+  end else begin : g_wdata_ddr5
+    // DDR5 (one BL16 burst per line, two codewords): the stage reads the whole line in one
+    // write-buffer read and takes the row's line address, address parity and poison in the
+    // cycle after the read (R+1). The write buffer keeps each row's controller line address
+    // (bits 31..0 of the entry's WR command, written when the WR is issued: the operations
+    // carry no address) and hands it over in the fold layout of half 0, whose byte parities
+    // equal those of the controller address, so the port's stored address parity is checked
+    // against it unchanged. Injection: pin bit 6 (pins are 0..39) selects the codeword.
+    localparam ddr5_cfg_t D5 = ddr5_cfg_of(CFG);
+    logic [DEPTH-1:0][LINE_ADDR_W-1:0] row_addr_r;
+    logic                              wr_cmd;
+    logic [IDX_W-1:0]                  wr_cmd_idx;
+    logic [IDX_W-1:0]                  wr_b_idx_r;
+    inject_cfg_t                       d5_inject;
+    logic [LINE_ADDR_W-1:0]            d5_rd_addr;
+    logic                              d5_rd_poison;
+
+    always_comb begin
+      wr_cmd           = i_col_cmd.valid && is_wr_cmd(i_col_cmd.cmd);
+      wr_cmd_idx       = i_col_cmd.qidx[IDX_W-1:0];
+      d5_inject        = i_inject;
+      d5_inject.addr   = line_addr_t'(d5_fold_addr(i_inject.addr, 1'b0));
+      d5_rd_addr       = d5_fold_addr(line_addr_t'(row_addr_r[wr_b_idx_r]), 1'b0);
+      d5_rd_poison     = row_poison_r[wr_b_idx_r] || dec_ue;
+    end
+
+    // Datapath registers: the row's address is written with the command, read one cycle after
+    // the write-buffer read at the earliest (R >= c).
+    always_ff @(posedge i_clk) begin
+      if (wr_cmd) begin
+        row_addr_r[wr_cmd_idx] <= i_col_cmd.addr;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (wr_rd_req) begin
+        wr_b_idx_r <= wr_rd_idx;
+      end
+    end
+
+    ard_wrpath_wdata_ddr5 #(
+      .CFG(D5)
+    ) u_wdata (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_tphy_wrlat      (i_dfi.tphy_wrlat),
+      .i_fold_en         (i_ecc.addr_fold_en),
+      .i_inject          (d5_inject),
+      .i_inject_half     (i_inject.pin[6]),
+      .i_col_cmd         (d5_col_of(i_col_cmd)),
+      .i_col_wq_idx      (wr_cmd_idx),
+      .o_rd_req          (wr_rd_req),
+      .o_rd_idx          (wr_rd_idx),
+      .i_rd_data         (dec_data),
+      .i_rd_par          (dec_par),
+      .i_rd_addr         (d5_rd_addr),
+      .i_rd_addr_par     (row_addr_par_r[wr_b_idx_r]),
+      .i_rd_poison       (d5_rd_poison),
+      .o_poison_set_valid(wr_poison_set),
+      .o_poison_set_idx  (wr_poison_idx),
+      .o_dfi_wrdata      (o_dfi_wrdata),
+      .o_dfi_wrdata_en   (o_dfi_wrdata_en),
+      .o_dfi_wrdata_cs_n (o_dfi_wrdata_cs_n),
+      .o_enc_par_err     (o_enc_par_err),
+      .o_wr_beats        (o_wr_beats)
+    );
+
+`ifndef SYNTHESIS
+    // Every row the stage reads had its address written by its WR command (R >= c), and a
+    // written line is whole (RMW merges complete before the WR is eligible).
+    logic             wr_b_valid_r;
+    logic [DEPTH-1:0] row_addr_set_r;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_b_valid_r   <= 1'b0;
+        row_addr_set_r <= '0;
+      end else begin
+        wr_b_valid_r <= wr_rd_req;
+        if (wr_cmd) begin
+          row_addr_set_r[wr_cmd_idx] <= 1'b1;
+        end
+      end
+    end
+    a_d5_addr_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_b_valid_r |-> row_addr_set_r[wr_b_idx_r]);
+    a_d5_line_whole :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_b_valid_r |-> (&dec_mask));
+`endif
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Operation inputs: FIFO from ard_arb, one-line buffer from ard_rdret
