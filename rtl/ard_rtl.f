@@ -99,6 +99,7 @@ rtl/wrpath/ard_wrpath.sv
 rtl/rdret/ard_rdret_hold.sv
 rtl/rdret/ard_rdret_dec.sv
 rtl/rdret/ard_rdret_ddr5.sv
+rtl/rdret/ard_rdret_rden_ddr5.sv
 rtl/rdret/ard_rdret.sv
 rtl/cim/ard_cim_cnt.sv
 rtl/cim/ard_cim_tcopy.sv
