@@ -53,8 +53,8 @@ Interfaces
   priority of the write buffer's read port, as in the DDR4 write path); the buffer answers in
   cycle R+1 with ``i_rd_data`` (512 bits), ``i_rd_par`` (even parity per byte),
   ``i_rd_addr`` (the stored line address, ``ddr5_line_addr_t``), ``i_rd_addr_par`` (even parity
-  per address byte) and ``i_rd_poison``. The write buffer of server-ddr5 is not built; this is
-  the contract it must meet (a buffer with SEC-DED answers with the corrected row in R+1).
+  per address byte) and ``i_rd_poison``. ``ard_wrpath`` meets it at server-ddr5 with its
+  SEC-DED write buffer (the corrected row in R+1; doc/units/wrpath.rst, "DDR5 (server-ddr5)").
 * ``o_poison_set_valid`` / ``o_poison_set_idx``: the line is written poisoned (stored poison,
   byte-parity, address-parity or address mismatch), so that the buffer can mark the row as the
   DDR4 path does; ``o_enc_par_err``: one pulse per line with a parity or address mismatch.
@@ -256,6 +256,9 @@ Not built
 =========
 
 * DDR5 write CRC (beats, the CRC burst length in the timing engine, ALERT_n re-issue).
-* The write buffer, RMW merge, forwarding and retry of server-ddr5 (the DDR5 channel module);
-  these stages define the write-buffer read contract and the decoded-line outputs it uses.
-* The register fields of server-ddr5 (``i_inject_half`` and the per-subchannel DFI settings).
+* The register fields of server-ddr5 (a field of its own for ``i_inject_half``; ``ard_wrpath``
+  takes ``i_inject.pin[6]`` meanwhile) and the per-subchannel DFI settings.
+
+The write buffer, RMW merge, forwarding, retry and reorder-buffer writes of server-ddr5 are those
+of ``ard_wrpath`` and ``ard_rdret``, which instantiate these stages at ``PROTO_DDR5``
+(doc/units/wrpath.rst and doc/units/rdret.rst, sections "DDR5 (server-ddr5)").

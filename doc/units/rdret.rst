@@ -14,16 +14,22 @@ for a retry. It
 also puts forwarded lines from the write buffer into the reorder buffer and returns one
 read-return credit per line passed on.
 
-=====================  ======================================================================
-module                 role
-=====================  ======================================================================
-``ard_rdret``          tag FIFO, capture, syndromes (``ard_ecc_syn``), decoder
-                       (``ard_ecc_dec``), output actions, retry counts, forwarded lines,
-                       credits, events, decoder report
-``ard_rdret_hold``     in-order holding FIFO (1R1W RAM of ``RD_RET_CREDITS`` lines with a
-                       bypass) in front of the decoder: it keeps the lines while the decoder's
-                       ``o_ready`` is low
-=====================  ======================================================================
+=======================  ====================================================================
+module                   role
+=======================  ====================================================================
+``ard_rdret``            output actions, retry counts, forwarded lines, credits, decoder
+                         report; the capture and decode front end of the protocol
+``ard_rdret_dec``        DDR4 front end: tag FIFO, capture, syndromes (``ard_ecc_syn``),
+                         holding FIFO, decoder (``ard_ecc_dec``), valid and beat events
+``ard_rdret_ddr5``       DDR5 front end: ``ard_rdret_dec_ddr5`` (doc/units/dpath_ddr5.rst)
+                         with the read table by read-queue entry and the worse codeword's
+                         report
+``ard_rdret_rden_ddr5``  DDR5 read data enable of one subchannel, for the channel (section
+                         "DDR5 (server-ddr5)")
+``ard_rdret_hold``       in-order holding FIFO (1R1W RAM of ``RD_RET_CREDITS`` lines with a
+                         bypass) in front of the decoder: it keeps the lines while the
+                         decoder's ``o_ready`` is low
+=======================  ====================================================================
 
 Interfaces and handshakes
 =========================
@@ -156,6 +162,85 @@ Decisions where the specification was silent
   its own valid, so the FIFO offers a bypassed line only in the cycle it is taken and valid never
   falls before a handshake.
 * Supported latency: ``trddata_en + tphy_rdlat`` up to 120 phases (asserted at each read).
+
+DDR5 (server-ddr5)
+==================
+
+At ``CFG.PROTO == PROTO_DDR5`` (``CFG_SERVER_DDR5_CTRL``, one instance per subchannel) the port
+list is the DDR4 one with ``i_dfi_rddata`` ``CFG.DFI_DATA_W`` (320) bits wide; the output
+actions, retry counts, forwarded lines, credits and the report are those above, and the front
+end is ``ard_rdret_ddr5``:
+
+* ``ard_rdret_dec_ddr5`` (doc/units/dpath_ddr5.rst, "Read capture" and "Decoder hookup"): the
+  tag FIFO, the capture of the BL16 burst over two cycles with the ``dfi_rddata_valid`` check,
+  both codewords' syndromes in the capture stage, the holding FIFO (``RD_RET_CREDITS`` lines)
+  and the two codewords' decoders. It takes ``d5_col_of(i_col_cmd)``, the read-queue entry, the
+  kind from the lookup and the expected line ``d5_fold_addr(i_col_cmd.addr, 0)``; the devices
+  of ``i_dev_mark`` (two marks at x4) go to both codewords' decoders, sampled when the line
+  enters them.
+* Read table: port, reorder slot, RMW write-queue entry and the command address-parity check
+  (``line_addr_par`` of the command's address against the entry's stored parity) are written
+  with the RD into a table of ``RDQ_DEPTH`` entries by read-queue entry and read by the decoded
+  line's entry, so they do not travel through the capture and the decoder. A read-queue entry
+  has one read between issue and hand-off (it stays issued until its line is handed off, and a
+  retry is a new issue after the hand-off); asserted.
+* Report (``o_dec_report``) of a line: ``cls`` is the line's class, the worse of the two
+  codewords' (ERR_UE for a missing valid or an address-parity mismatch on a CLEAN or CE line, as
+  at DDR4); ``addr_rx``, ``syndrome``, ``err_pos``, ``err_num``, ``err_dev`` and ``mark_used``
+  are those of the worse codeword (half 0 when both have the same class); ``addr`` and
+  ``addr_rx`` are controller line addresses (``d5_ctrl_addr``; the received address's half bit
+  is dropped, so swapped halves report the expected address with class ADDR, and the located
+  address positions in ``err_pos`` show the half bit). ``dec_report_t`` is unchanged: a half
+  index field would change the report width that the DDR4 users and benches rely on.
+* Latency: last data phase (in the burst's second cycle) in X, the reorder-buffer write in X+1
+  for a clean line with nothing queued ahead, as at DDR4: the table and the worse-codeword
+  selection add no register. A decoded line leaves 6 to 8 cycles later (doc/units/ecc.rst).
+
+Verification at DDR5: unit bench ``dv/unit/wrrd5`` (``tb_wrrd5``, seed 1 in CI, seeds 2 and 3
+in the full list). It drives ``ard_wrpath`` and ``ard_rdret`` at ``CFG_SERVER_DDR5_CTRL``,
+connected as the channel connects them, and ``ard_rdret_rden_ddr5``; the environment plays the
+arbiter, the queues and the scheduler. Six rounds (the smallest latencies, the largest, folding
+off, then random settings and one marked device in some rounds) of 100 to 160 activities: whole
+line writes, partial writes completed by an RMW read of the stored line (the merged line, or a
+poisoned one when the old line fails), writes with a byte-parity fault, one write per round with
+a diagnostic address injection into one codeword, forwards of held rows, port and scrub reads.
+Every WR burst is compared on the DFI (phases, enables, chip selects, beats) with the C++
+model's DDR5 encoder (``dpath5_encode``) and stored as driven; reads play the stored burst back
+at the read latency, with faults on about a third of the attempts (one pin in one half, one
+device in both halves, two devices in one half, swapped halves, one half of another line, a
+dropped valid, a command address-parity fault, a device in both halves plus one more pin) kept
+on the retries of some reads. Every decoder report, decoded line, reorder-buffer write, RMW
+line, retry, retire, credit return, event, forwarded line and read data enable is compared with
+the model's decoder (``dpath5_decode``) and the output actions of this page, never with the
+RTL; a clean line with nothing queued ahead must reach the reorder buffer in the cycle after its
+last data phase.
+
+Run with ``python3 dv/run_tests.py --build build/u5b --jobs 2 --build-jobs 2 --only
+unit.wrrd5`` on commit ``5c896fa`` with an earlier version of the bench (its RMW rows became
+eligible for their WR on the merge's ``o_rmw_done`` instead of ``o_whole_set``, and its summary
+print showed garbage; the checks were the same): seed 3 passes (363 write bursts, 587 decoded
+lines and 196 forwarded lines checked, 0 errors); seeds 1 and 2 fail with one error each: the
+report of the first attempt of a read-queue entry carries a retry count of 3 (seed 1) and 2
+(seed 2), equal to that round's ``retry_max``, where the model expects 0. The cause (stale
+retry counts of the entry in ``ard_rdret`` or a defect of the bench's entry bookkeeping) is not
+found yet (dv/tests/known_issues.txt). Planted faults, each in a copy of the tree, built and run
+with the bench: the report's syndromes always taken from half 0 in ``ard_rdret_ddr5`` fail seed
+3 with 44 errors (report syndromes); the write path's stored address parity read with the index
+of the current cycle instead of the read cycle's fails seed 3 with 2,223 errors (poisoned bursts
+on the DFI and their decodes).
+
+Read data enable: at DDR4 ``ard_dfi_cmd`` drives ``dfi_rddata_en`` and ``dfi_rddata_cs_n``. At
+DDR5 ``ard_rdret_rden_ddr5`` drives them for a subchannel: for every RD/RDA of the final column
+command stream (the command the DFI command stage sends, after the command integrity monitor) the
+8 phases of the BL16 burst from ``trddata_en`` phases after the command's phase, with the target
+rank's chip select (``gb_rank`` of the command's bank), registered so that they line up with the
+DFI command output register; ``trddata_en`` up to 63 phases (asserted). The channel instantiates
+it beside the DDR5 DFI command stage; ``ard_rdret``'s port list does not carry it.
+
+Not done at DDR5: synthesis of ``ard_rdret`` and ``ard_wrpath`` at ``CFG_SERVER_DDR5_CTRL``
+(the stages alone were synthesized, doc/units/dpath_ddr5.rst); the read table and the
+worse-codeword multiplexers sit on the output path beside the DDR4 retry-count reads, which
+have the same depth.
 
 Timing
 ======

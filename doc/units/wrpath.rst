@@ -19,7 +19,9 @@ module                        role
 ``ard_wrpath_fwd``            forwarding request FIFO, forwarding reads, parity check, output
                               FIFO
 ``ard_wrpath_wdata``          write-command delay FIFO, corrected row, encoder, parity checks,
-                              poison, injection, CRC, DFI packer and output register
+                              poison, injection, CRC, DFI packer and output register (DDR4)
+``ard_wrpath_wdata_ddr5``     the same for a BL16 burst of two codewords over two cycles
+                              (DDR5, doc/units/dpath_ddr5.rst)
 ``ard_wrpath_row_enc/_dec``   SEC-DED (72,64) over every 64-bit word of a row
 ``ard_wrpath_crc``            DDR4 write CRC of one device
 ============================  ==============================================================
@@ -202,6 +204,61 @@ backpressure, rand_mix, reset and wr_crc failed with the end-of-test storage che
 few lines whose stored codeword holds an older value of some bytes (write escapes). Those runs
 are superseded by the CI run of the integrated tree (README.md, "Build and test"), whose
 failures are listed there.
+
+DDR5 (server-ddr5)
+==================
+
+At ``CFG.PROTO == PROTO_DDR5`` (``CFG_SERVER_DDR5_CTRL``, one instance per subchannel) the
+write buffer, its SEC-DED rows, the operation FIFO, the merges and RMW merges, the forwarding
+reads and the read-port priority are those above (a 64-byte line per row, 32 rows of 720 bits,
+8 data and 2 metadata words as at server-rdimm); only the write data stage is
+``ard_wrpath_wdata_ddr5`` (``#(.CFG(ddr5_cfg_of(CFG)))``, doc/units/dpath_ddr5.rst, "Write
+data") instead of ``ard_wrpath_wdata``. ``o_dfi_wrdata`` is ``CFG.DFI_DATA_W`` (320) bits, 8
+beats of the 40 pins per cycle; ``o_dfi_wrdata_en`` and ``o_dfi_wrdata_cs_n`` come from the
+stage and cover the 8 phases of each BL16 burst over two or three cycles.
+
+Connections of the stage:
+
+* Column command: ``d5_col_of(i_col_cmd)`` of the controller's command and its ``qidx`` as the
+  write-buffer row (``i_col_wq_idx``).
+* Write-buffer read port: the stage reads the whole line once per WR (``o_rd_req`` /
+  ``o_rd_idx``, cycle R), with the highest priority of the RAM read port as at DDR4; the
+  corrected row (``i_rd_data``, half 0 in bits 255:0, which is the line's byte order: beat *b*
+  of half *h* is bytes ``32h + 4b .. 32h + 4b + 3``) and its byte parity answer in R+1. WRs
+  are at least 8 phases apart (tCCD of BL16), so the stage reads the RAM at most every second
+  cycle and the merge and forwarding pipelines get the cycles in between (asserted in the stage:
+  no two write-buffer reads in consecutive cycles).
+* Stored line address: the write buffer keeps a flop copy of each row's controller line address,
+  written from ``i_col_cmd.addr`` when the row's WR is issued (the operations from the arbiter
+  carry only the address parity, and the port list is that of DDR4). The stage takes it in
+  R+1 in the fold layout of half 0 (``d5_fold_addr(addr, 0)``) with the row's stored address
+  parity: the controller address and its half-0 fold layout have the same four byte parities
+  (bytes 0-2 are the same bits; byte 3 holds the subchannel and the global bank index in both),
+  so the port's parity is checked unchanged. Because the copy is the WR's own address, the
+  stage's compare of the stored rank, bank group, bank and column with the command's always
+  holds at this level; the protection of the address between the port and the DFI is the
+  address parity check, as at DDR4.
+* Poison: ``i_rd_poison`` in R+1 is the row's poison flop OR the SEC-DED double error of the
+  row just read; the stage's ``o_poison_set_*`` sets the row's poison flop as at DDR4.
+* Settings: ``i_dfi.tphy_wrlat`` (12..72 phases), ``i_ecc.addr_fold_en``, ``i_inject`` with its
+  ``addr`` converted to the fold layout (``addr_match`` compares rank, bank group, bank and
+  column). The codeword that a pin, device or address injection hits is ``i_inject.pin[6]``
+  (pins are 0..39, so bit 6 is free in every kind): 0 beats 0-7, 1 beats 8-15.
+
+DDR5 write CRC is not in this release: ``i_dfi.wr_crc_en`` is not read at DDR5, no CRC beats are
+sent, injection kind 4 has no effect, and the CRC burst length of the timing engine does not
+apply.
+
+Verification at DDR5: the unit bench ``dv/unit/wrrd5`` (doc/units/rdret.rst, "DDR5
+(server-ddr5)") writes lines through this unit and checks every write burst on the DFI against
+the C++ model's DDR5 encoder; the stage alone is covered by ``dv/unit/dpath5``.
+
+DDR4 unchanged: the DDR4 write data stage sits in the ``g_wdata_ddr4`` generate branch with the
+same connections. On commit ``5c896fa`` (with the uncommitted bench and documents of the next
+commit) ``python3 dv/run_tests.py --build build/d4 --jobs 2 --build-jobs 2 --only <name>``
+passed for ``rd_fault``, ``wr_fault``, ``wr_crc`` (wr_crc, wr_crc_err, wr_crc_single),
+``top.automotive_x8.smoke`` and ``rmw`` (refresh_sr_rmw) at both configurations where listed,
+and ``unit.dpath5`` seeds 1 to 3.
 
 Left to other units
 ===================

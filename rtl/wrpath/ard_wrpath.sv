@@ -5,12 +5,13 @@
 // bytes win) come through a WBUF_OP_CREDITS-entry FIFO, RMW old lines from ard_rdret through a
 // one-line buffer (old bytes only where the mask is clear); both share a read, correct and
 // merge, write pipeline. Forwarding requests (FWD_CREDITS-entry FIFO) read, correct and check
-// the line and hand it to ard_rdret (ard_wrpath_fwd). ard_wrpath_wdata turns every WR/WRA into
-// DFI write data.
+// the line and hand it to ard_rdret (ard_wrpath_fwd). Every WR/WRA becomes DFI write data in
+// ard_wrpath_wdata (DDR4: a BL8 burst in one cycle) or ard_wrpath_wdata_ddr5 (DDR5: a BL16
+// burst of two codewords over two cycles, one write-buffer read per line).
 // Latency: operation accepted in cycle t: RAM read t, merge t+1, RAM write t+2, o_op_done and
 // o_whole_set t+3 (later while the read port or a same-row operation blocks it). Forward: read
 // t, correct t+1, parity check t+2, o_fwd_line_valid from t+3. Write data: see
-// ard_wrpath_wdata (smallest tphy_wrlat 12).
+// ard_wrpath_wdata and ard_wrpath_wdata_ddr5 (smallest tphy_wrlat 12).
 // RAM read port priority: DFI write data, then merges and RMW merges, then forwards.
 // Handshakes: operations and forwarding requests are credited by ard_arb (never refused);
 // o_op_done once per operation in order, o_fwd_done once per forwarded line when ard_rdret
