@@ -11,8 +11,9 @@
 // two devices, the other half of a line of another address, swapped halves, a dropped valid)
 // and a command address-parity fault; the scoreboard (wrrd5_sb) checks every decoder report,
 // reorder-buffer write, RMW line, retry and retire against the model's decoder (never the RTL).
-// Plusargs: +SEED=<n>, +ROUNDS=<n> (default 6). Prints TEST PASSED only when every check
-// passed and every request was answered, else TEST FAILED.
+// Plusargs: +SEED=<n>, +ROUNDS=<n> (default 6), +DEBUG (every read issue and report printed).
+// Prints TEST PASSED only when every check passed and every request was answered, else TEST
+// FAILED.
 module tb_wrrd5;
   import ard_pkg::*;
   import ard_ddr5_pkg::*;
