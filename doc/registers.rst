@@ -39,6 +39,12 @@ automotive-x8*. The configuration registers reset to the project's default setti
 plan's DDR4-3200 22-22-22 timing for 8 Gb devices and the default address map of the
 configuration).
 
+server-ddr5 (section "server-ddr5 registers" below) has every register of this page at the
+same offset with the server-rdimm reset value, except where that section gives a server-ddr5
+value, and adds the DDR5 timing and DDR5 address-map registers. In the DDR4 configurations
+those added offsets are unmapped (``PSLVERR``, reads return 0, writes have no effect, and
+there is no storage behind them).
+
 Identification, control, interrupts
 ===================================
 
@@ -65,7 +71,8 @@ Identification, control, interrupts
      - HWCFG0
      - RO
      - 0x20400444 / 0x10200812
-     - [3:0] ports, [7:4] ranks, [11:8] device width, [23:16] data pins, [31:24] AXI bytes
+     - [3:0] ports, [7:4] ranks, [11:8] device width, [13:12] protocol (0 DDR4, 1 DDR5),
+       [15:14] channels - 1, [23:16] data pins (of one channel), [31:24] AXI bytes
    * - 0x00C
      - HWCFG1
      - RO
@@ -77,7 +84,9 @@ Identification, control, interrupts
      - RW
      - 0x00000000
      - [0] PERF_FREEZE (RW): counters hold; [1] PERF_CLEAR (WO): counters and snapshot to 0; [2]
-       PERF_SNAP (WO): copy all counters to the snapshot (a write with both 1 clears)
+       PERF_SNAP (WO): copy all counters to the snapshot (a write with both 1 clears); [8]
+       UNIT_CH (RW with two channels, reads 0 with one): channel of the per-channel unit
+       registers (section "Per-channel unit registers")
    * - 0x020
      - IRQ_STATUS
      - W1C
@@ -171,7 +180,10 @@ consistent set. An event is counted two cycles after it occurs.
      - 0x00000000
      - reads served by forwarding from the write buffer
 
-Data-bus utilization = (PERF_RD_BEATS + PERF_WR_BEATS) / (8 x PERF_CYCLES).
+Data-bus utilization = (PERF_RD_BEATS + PERF_WR_BEATS) / (8 x PERF_CYCLES), with one channel.
+With two channels (server-ddr5) every counter counts the events of both: the beats and the
+commands of one cycle add (up to 16 beats a cycle), and the utilization over both subchannels is
+(PERF_RD_BEATS + PERF_WR_BEATS) / (16 x PERF_CYCLES).
 
 Address map (amap)
 ==================
@@ -678,6 +690,323 @@ corrupted (with once) or every following one; with address match only writes to 
 eligible (kinds 0, 1, 2, 4). Kinds 3, 7 and 8 are the command monitor's: it selects the command
 with ``CIM_INJ_SEL`` and the pattern with ``CIM_INJ_XOR``, and a write to ``INJ_CTRL`` or
 ``CIM_INJ_SEL`` restarts its count (see "Command monitor, ALERT_n and replay").
+
+server-ddr5 registers
+=====================
+
+These registers exist in the server-ddr5 configuration only (``PROTO_DDR5``; in the DDR4
+configurations their offsets are unmapped). Both subchannels take the same settings.
+
+Identification and reset values of the shared registers
+--------------------------------------------------------
+
+Registers of the pages above whose server-ddr5 reset value differs from server-rdimm's:
+
+============  =================  ================================================================
+offset        name               server-ddr5 reset and reason
+============  =================  ================================================================
+0x008         HWCFG0             0x20205424: 4 ports, 2 ranks, x4, DDR5, 2 channels, 32 data pins
+                                 per channel, 32 AXI bytes
+0x00C         HWCFG1             0x40402020: 32 read-queue and 32 write-queue entries per channel,
+                                 64 reorder slots and 64 reads outstanding per port
+0x118         AMAP_SEL6          0x0000003F: two ranks, line bit 30 unused (the DDR4 map is not
+                                 used by server-ddr5)
+0x134         AMAP_WIN_LIMIT     0x00007FFF: the DDR4 map's window of two ranks (not used)
+0x244         TIM_RFC            0x000001D8 (472): tRFC1 of the DDR5 timing set
+0x248         TIM_REFI           0x00001860 (6240): tREFI 3.9 us
+0x300         DFI_TPHY_WRLAT     0x00000016 (22): WL - 2 with WL = CWL = 24
+0x304         DFI_TRDDATA_EN     0x00000018 (24): RL - 2 with RL = CL = 26
+0x308         DFI_TPHY_RDLAT     0x00000008
+0x310         DFI_CTRL           0x00000300: two populated ranks
+0x340         SCHED_WM           0x10200418: the watermarks and batches of 32-entry queues (high
+                                 24, low 4, reads 32, writes 16)
+0x400         REF_CTRL           0x00030441: postponement and pull-in limits 4 and 4 (the DDR5
+                                 standard's at the normal refresh rate)
+0x424         REF_LIMIT          0x20200808: 2x limits 8 and 8 (fine-granularity refresh)
+============  =================  ================================================================
+
+The address map of the DDR4 page (``AMAP_*``, 0x100-0x13C) is not used by server-ddr5, whose
+ports map with the registers below; its registers keep their server-rdimm layout and reset.
+The DDR4 timing registers (``TIM_*``) that a DDR5 channel does not read keep their server-rdimm
+values; a DDR5 unit that reads a DDR4 field names it on its page.
+
+DDR5 timing (d5_tim)
+--------------------
+
+``d5_tim_cfg_t`` of ``ard_ddr5_tim_pkg``: one 16-bit value in nCK per register, in field order
+from 0xE00, then the preamble register. Reset: the test plan's DDR5-3200 timing set
+(``doc/units/timing_ddr5.rst`` lists each value's source in the DDR5 standard). The command
+integrity monitor's DDR5 timing copy takes a write to any of these offsets (``d5_tim_hit``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0xE00
+     - D5_TIM_CL
+     - RW
+     - 0x0000001A
+     - [15:0] CAS latency (RL = CL)
+   * - 0xE04
+     - D5_TIM_CWL
+     - RW
+     - 0x00000018
+     - [15:0] CAS write latency (WL)
+   * - 0xE08
+     - D5_TIM_RCD
+     - RW
+     - 0x0000001A
+     - [15:0] ACT to RD / WR, same bank
+   * - 0xE0C
+     - D5_TIM_RP
+     - RW
+     - 0x0000001A
+     - [15:0] PREpb / PREab / PREsb to ACT, same bank
+   * - 0xE10
+     - D5_TIM_RAS
+     - RW
+     - 0x00000034
+     - [15:0] ACT to PRE, same bank
+   * - 0xE14
+     - D5_TIM_RC
+     - RW
+     - 0x0000004E
+     - [15:0] ACT to ACT, same bank
+   * - 0xE18
+     - D5_TIM_RTP
+     - RW
+     - 0x0000000C
+     - [15:0] RD to PRE, same bank
+   * - 0xE1C
+     - D5_TIM_WR
+     - RW
+     - 0x00000030
+     - [15:0] end of the write burst to PRE, same bank
+   * - 0xE20
+     - D5_TIM_CCD_S
+     - RW
+     - 0x00000008
+     - [15:0] RD to RD, WR to WR, other bank group
+   * - 0xE24
+     - D5_TIM_CCD_L
+     - RW
+     - 0x00000008
+     - [15:0] RD to RD, same bank group
+   * - 0xE28
+     - D5_TIM_CCD_L_WR
+     - RW
+     - 0x00000020
+     - [15:0] WR to WR, same bank group
+   * - 0xE2C
+     - D5_TIM_CCD_S_WR
+     - RW
+     - 0x00000008
+     - [15:0] WR to WR, other bank group
+   * - 0xE30
+     - D5_TIM_WTR_S
+     - RW
+     - 0x00000004
+     - [15:0] end of the write burst to RD, other bank group
+   * - 0xE34
+     - D5_TIM_WTR_L
+     - RW
+     - 0x00000010
+     - [15:0] end of the write burst to RD, same bank group
+   * - 0xE38
+     - D5_TIM_RTW_EXTRA
+     - RW
+     - 0x00000002
+     - [15:0] RD to WR: gap beyond RL + BL/2 - WL
+   * - 0xE3C
+     - D5_TIM_RRD_S
+     - RW
+     - 0x00000008
+     - [15:0] ACT to ACT, other bank group
+   * - 0xE40
+     - D5_TIM_RRD_L
+     - RW
+     - 0x00000008
+     - [15:0] ACT to ACT, same bank group
+   * - 0xE44
+     - D5_TIM_FAW
+     - RW
+     - 0x00000020
+     - [15:0] four-activate window of a rank
+   * - 0xE48
+     - D5_TIM_PPD
+     - RW
+     - 0x00000002
+     - [15:0] precharge to precharge of a rank
+   * - 0xE4C
+     - D5_TIM_RTR_RD
+     - RW
+     - 0x00000002
+     - [15:0] RD to RD, other rank: gap beyond BL/2
+   * - 0xE50
+     - D5_TIM_RTR_WR
+     - RW
+     - 0x00000002
+     - [15:0] WR to WR, other rank: gap beyond BL/2
+   * - 0xE54
+     - D5_TIM_RFC
+     - RW
+     - 0x000001D8
+     - [15:0] REFab to any command of the rank (tRFC1)
+   * - 0xE58
+     - D5_TIM_RFCSB
+     - RW
+     - 0x000000D0
+     - [15:0] REFsb to ACT of the refreshed banks
+   * - 0xE5C
+     - D5_TIM_REFSBRD
+     - RW
+     - 0x00000030
+     - [15:0] REFsb to ACT of another bank of the rank
+   * - 0xE60
+     - D5_TIM_REFI
+     - RW
+     - 0x00001860
+     - [15:0] average refresh interval
+   * - 0xE64
+     - D5_TIM_MRD
+     - RW
+     - 0x00000017
+     - [15:0] MRW to any other command of the rank
+   * - 0xE68
+     - D5_TIM_MRW
+     - RW
+     - 0x00000008
+     - [15:0] MRW to MRW
+   * - 0xE6C
+     - D5_TIM_PREAMBLE
+     - RW
+     - 0x00000003
+     - [0] 2 nCK read preamble, [1] 2 nCK write preamble
+
+DDR5 address map (d5_amap)
+--------------------------
+
+``ddr5_amap_cfg_t`` of ``ard_ddr5_pkg``, fields as in ``doc/units/ddr5.rst``, "Address map".
+The selector registers hold five 6-bit selectors each (line-address bit *i* = 5k + j in
+D5_AMAP_SEL\ *k* bits [6j+5:6j]); a selector of 40 or more gives 0. Reset: the default layout
+(subchannel = AXI bit 6, then column C10..C4 = AXI bits 13:7, bank group 16:14, bank 18:17, rank
+19, row R16..R0 36:20), no hashing, the 128 GiB window from address 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 7 22 43
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0xD00
+     - D5_AMAP_SEL0
+     - RW
+     - 0x0B289207
+     - line bits 0..4: bit 0 in [5:0], .. bit 4 in [29:24]
+   * - 0xD04
+     - D5_AMAP_SEL1
+     - RW
+     - 0x1655434C
+     - line bits 5..9: bit 5 in [5:0], .. bit 9 in [29:24]
+   * - 0xD08
+     - D5_AMAP_SEL2
+     - RW
+     - 0x1B699617
+     - line bits 10..14: bit 10 in [5:0], .. bit 14 in [29:24]
+   * - 0xD0C
+     - D5_AMAP_SEL3
+     - RW
+     - 0x207DE75C
+     - line bits 15..19: bit 15 in [5:0], .. bit 19 in [29:24]
+   * - 0xD10
+     - D5_AMAP_SEL4
+     - RW
+     - 0x119238A1
+     - line bits 20..24: bit 20 in [5:0], .. bit 24 in [29:24]
+   * - 0xD14
+     - D5_AMAP_SEL5
+     - RW
+     - 0x1340F392
+     - line bits 25..29: bit 25 in [5:0], .. bit 29 in [29:24]
+   * - 0xD18
+     - D5_AMAP_SUBCH_SEL
+     - RW
+     - 0x00000006
+     - [5:0] AXI address bit of the subchannel before hashing
+   * - 0xD1C
+     - D5_AMAP_SUBCH_XOR
+     - RW
+     - 0x00000000
+     - [31:0] subchannel ^= ^(line index & mask)
+   * - 0xD20
+     - D5_AMAP_BG_XOR0
+     - RW
+     - 0x00000000
+     - [16:0] bg[0] ^= ^(row & mask)
+   * - 0xD24
+     - D5_AMAP_BG_XOR1
+     - RW
+     - 0x00000000
+     - [16:0] bg[1] ^= ^(row & mask)
+   * - 0xD28
+     - D5_AMAP_BG_XOR2
+     - RW
+     - 0x00000000
+     - [16:0] bg[2] ^= ^(row & mask)
+   * - 0xD2C
+     - D5_AMAP_BA_XOR0
+     - RW
+     - 0x00000000
+     - [16:0] ba[0] ^= ^(row & mask)
+   * - 0xD30
+     - D5_AMAP_BA_XOR1
+     - RW
+     - 0x00000000
+     - [16:0] ba[1] ^= ^(row & mask)
+   * - 0xD34
+     - D5_AMAP_RANK_XOR
+     - RW
+     - 0x00000000
+     - [16:0] rank ^= ^(row & mask)
+   * - 0xD38
+     - D5_AMAP_WIN_BASE
+     - RW
+     - 0x00000000
+     - [19:0] lowest mapped AXI address [39:20] (1 MiB units)
+   * - 0xD3C
+     - D5_AMAP_WIN_LIMIT
+     - RW
+     - 0x0001FFFF
+     - [19:0] highest mapped AXI address [39:20]; outside the window: DECERR
+
+Per-channel unit registers
+--------------------------
+
+Each subchannel has its own command monitor, refresh and power manager and scrub unit
+(``doc/units/channel.rst``), and the error log keeps device CE counters and marks per channel.
+Their registers stay at one offset each; ``CTRL.UNIT_CH`` selects the channel that an access
+reaches:
+
+* command monitor (``ard_cim_regs_pkg``), refresh and power manager (``ard_refresh_regs_pkg``),
+  scrub unit (``SCRUB_*``, ``ECC_INIT_CTRL``, 0x940-0x970): a read returns the selected
+  channel's register, a write reaches the selected channel's unit only;
+* device CE counters and marks (``DEV_CE_*``, ``DEV_MARK*``, 0x880-0x8AC): likewise (a mark
+  names a device of the selected subchannel);
+* every other register (configuration, error-log records, fault collector, sequencer,
+  watchdogs, ports) is shared: its writes reach both channels' units, as the configuration and
+  the command monitor's timing copies need.
+
+With one channel ``CTRL.UNIT_CH`` reads 0 and ignores writes, and every access behaves as
+before. The register file gives the selected channel to the top level (``o_ureg_ch``) with a
+write pulse per channel (``o_reg_wr_ch_valid``).
 
 Refresh and power manager (ard_refresh)
 =======================================

@@ -29,6 +29,12 @@
 #define ARD_HWCFG0_RANKS_SHIFT     4u
 #define ARD_HWCFG0_DEV_W_MASK      0x00000F00u
 #define ARD_HWCFG0_DEV_W_SHIFT     8u
+#define ARD_HWCFG0_PROTO_MASK      0x00003000u /* 0 DDR4, 1 DDR5 */
+#define ARD_HWCFG0_PROTO_SHIFT     12u
+#define ARD_HWCFG_PROTO_DDR4       0u
+#define ARD_HWCFG_PROTO_DDR5       1u
+#define ARD_HWCFG0_CH_M1_MASK      0x0000C000u /* channels - 1 */
+#define ARD_HWCFG0_CH_M1_SHIFT     14u
 #define ARD_HWCFG0_NUM_DQ_MASK     0x00FF0000u
 #define ARD_HWCFG0_NUM_DQ_SHIFT    16u
 #define ARD_HWCFG0_AXI_BYTES_MASK  0xFF000000u
@@ -48,6 +54,10 @@
 #define ARD_CTRL_PERF_FREEZE       (1u << 0) /* RW */
 #define ARD_CTRL_PERF_CLEAR        (1u << 1) /* WO */
 #define ARD_CTRL_PERF_SNAP         (1u << 2) /* WO */
+/* RW with two channels (reads 0 with one): channel of the unit registers of the command
+ * monitor, refresh manager, scrub unit and of the device CE counters and marks */
+#define ARD_CTRL_UNIT_CH_MASK      0x00000100u
+#define ARD_CTRL_UNIT_CH_SHIFT     8u
 
 /* Interrupts */
 #define ARD_REG_IRQ_STATUS         0x020u /* W1C */
@@ -148,6 +158,52 @@
 #define ARD_REG_TIM_PREAMBLE       0x280u
 #define ARD_TIM_PREAMBLE_RD2       (1u << 0)
 #define ARD_TIM_PREAMBLE_WR2       (1u << 1)
+
+/* server-ddr5 only (unmapped in the DDR4 configurations): DDR5 timing of both subchannels,
+ * one value in nCK per register, field [15:0], then the preamble register */
+#define ARD_REG_D5_TIM_BASE        0xE00u
+#define ARD_REG_D5_TIM_CL          0xE00u
+#define ARD_REG_D5_TIM_CWL         0xE04u
+#define ARD_REG_D5_TIM_RCD         0xE08u
+#define ARD_REG_D5_TIM_RP          0xE0Cu
+#define ARD_REG_D5_TIM_RAS         0xE10u
+#define ARD_REG_D5_TIM_RC          0xE14u
+#define ARD_REG_D5_TIM_RTP         0xE18u
+#define ARD_REG_D5_TIM_WR          0xE1Cu
+#define ARD_REG_D5_TIM_CCD_S       0xE20u
+#define ARD_REG_D5_TIM_CCD_L       0xE24u
+#define ARD_REG_D5_TIM_CCD_L_WR    0xE28u
+#define ARD_REG_D5_TIM_CCD_S_WR    0xE2Cu
+#define ARD_REG_D5_TIM_WTR_S       0xE30u
+#define ARD_REG_D5_TIM_WTR_L       0xE34u
+#define ARD_REG_D5_TIM_RTW_EXTRA   0xE38u
+#define ARD_REG_D5_TIM_RRD_S       0xE3Cu
+#define ARD_REG_D5_TIM_RRD_L       0xE40u
+#define ARD_REG_D5_TIM_FAW         0xE44u
+#define ARD_REG_D5_TIM_PPD         0xE48u
+#define ARD_REG_D5_TIM_RTR_RD      0xE4Cu
+#define ARD_REG_D5_TIM_RTR_WR      0xE50u
+#define ARD_REG_D5_TIM_RFC         0xE54u
+#define ARD_REG_D5_TIM_RFCSB       0xE58u
+#define ARD_REG_D5_TIM_REFSBRD     0xE5Cu
+#define ARD_REG_D5_TIM_REFI        0xE60u
+#define ARD_REG_D5_TIM_MRD         0xE64u
+#define ARD_REG_D5_TIM_MRW         0xE68u
+#define ARD_REG_D5_TIM_PREAMBLE    0xE6Cu /* [0] rd_pre2, [1] wr_pre2 */
+#define ARD_NUM_D5_TIM             27u
+
+/* server-ddr5 only: DDR5 address map */
+#define ARD_REG_D5_AMAP_SEL(k)     (0xD00u + 4u * (uint32_t)(k)) /* k = 0..5, bits 5k..5k+4 */
+#define ARD_D5_AMAP_SEL_REGS       6u
+#define ARD_REG_D5_AMAP_SUBCH_SEL  0xD18u /* [5:0] AXI bit of the subchannel */
+#define ARD_REG_D5_AMAP_SUBCH_XOR  0xD1Cu /* [31:0] line-index hash mask */
+#define ARD_REG_D5_AMAP_BG_XOR(b)  (0xD20u + 4u * (uint32_t)(b)) /* b = 0..2 */
+#define ARD_REG_D5_AMAP_BA_XOR(b)  (0xD2Cu + 4u * (uint32_t)(b)) /* b = 0..1 */
+#define ARD_REG_D5_AMAP_RANK_XOR   0xD34u
+#define ARD_D5_AMAP_XOR_MASK       0x0001FFFFu /* row R16..R0 */
+#define ARD_REG_D5_AMAP_WIN_BASE   0xD38u
+#define ARD_REG_D5_AMAP_WIN_LIMIT  0xD3Cu
+#define ARD_D5_AMAP_WIN_MASK       0x000FFFFFu
 
 /* DFI */
 #define ARD_REG_DFI_TPHY_WRLAT     0x300u

@@ -69,6 +69,33 @@ Interrupts: the eight error events (registered in ``ard_perf_counters``) set the
 IRQ_STATUS bits; a W1C write clears the strobed bits, and an event in the same cycle wins;
 IRQ_TEST sets bits. ``o_irq`` is the registered OR of status and enable.
 
+Channels and the server-ddr5 registers
+======================================
+
+* Counter events: ``i_event`` is one ``csr_event_t`` per channel; ``ard_perf_counters``
+  registers each channel's events and adds the beats and the command counts of a cycle (a
+  small add of at most five bits in front of each 32-bit incrementer); the error events are
+  ORed. With one channel the counters count as before.
+* Channel select: with more than one channel, CTRL[8] (UNIT_CH) is a flop of the register file
+  (reset 0; with one channel it reads 0 and has no flop). ``o_ureg_ch`` gives it to the top
+  level, which returns the unit registers of that channel's monitor, refresh manager and scrub
+  unit (each channel's read data are selected, not ORed) and to the error log, which selects
+  its device counters and marks by it. ``o_reg_wr_ch_valid[c]`` is the write pulse as channel
+  *c*'s units see it: every accepted write, except that a write of a channel's unit register
+  (``is_ch_unit_reg``: an address of ``cim_reg_access``, ``refresh_reg_access`` or the scrub
+  unit's 0x940-0x970) reaches the selected channel only. The configuration registers and the
+  monitor's timing-copy words reach every channel.
+* The server-ddr5 configuration registers (``is_d5_cfg_reg``: D5_TIM 0xE00-0xE6C, D5_AMAP
+  0xD00-0xD3C) are decoded by ``cfg_read`` / ``cfg_write`` and accepted by
+  ``cfg_reg_access(CFG, addr)`` at ``PROTO_DDR5`` only. In the DDR4 configurations they are
+  unmapped and the ``d5_tim`` / ``d5_amap`` fields of ``csr_cfg_t`` are held at their constant
+  reset value (zero) in the register's next-state logic, so no flop remains for them.
+* HWCFG0[13:12] is the protocol and HWCFG0[15:14] the number of channels minus one (both 0 in
+  the DDR4 configurations, whose values are unchanged).
+* The elaboration check ``unit_map_ok`` also requires that no unit claims a server-ddr5
+  configuration address. The DDR5 timing base moved from 0xC00, which the port's secure-region
+  registers use (0xC00-0xCFF), to 0xE00; the check caught the overlap.
+
 Handshakes and hazards
 ======================
 

@@ -292,6 +292,68 @@ together, the ports hold no transaction (step 1) and no request (step 2), and th
 reset and initialized by the list. The memory holds no defined data: software writes (or
 ECC-initializes) it before reading.
 
+Channels (server-ddr5)
+======================
+
+With more than one channel (``cfg_t.NUM_CH``, the two subchannels of server-ddr5;
+``doc/units/channel.rst``) the sequencer and the supervisor take one interface per channel.
+With one channel (both DDR4 configurations) every per-channel array has one element and the
+behaviour is the one described above, cycle for cycle.
+
+Sequencer (``ard_dfi_seq``):
+
+* One initialization handshake (``dfi_init_start`` / ``dfi_init_complete``) and one list, one
+  RESET_n level for the whole RDIMM.
+* One maintenance port per channel (``o_mnt_valid[c]``, ``o_mnt_cmd[c]``, ``o_mnt_urgent[c]``,
+  ``i_mnt_ack[c]``), each with its own ``ard_dfi_seq_mnt``. A command step of the list is asked
+  of every channel for the same rank; the list takes the rank as done when every channel has
+  acknowledged it (``list_acked_r`` records the channels that have; a channel that has answered
+  asks nothing more for that rank), so the step ends when all have acknowledged all its ranks.
+* A software MRS (INIT_CTRL.mrs) goes to the channels of MRS_CMD[29:28] (0: both; the field
+  is not stored with one channel) and is taken only when no channel has a software MRS in
+  progress. INIT_STATUS.mrs_busy is any channel's, mrs_ack is set when every channel of the
+  last accepted MRS has acknowledged it.
+* One update engine (``ard_dfi_seq_upd``) per channel on that channel's ``dfi_phyupd_*`` and
+  ``dfi_ctrlupd_*``, its column commands (drain) and its SRX; its PREA requests go through its
+  channel's maintenance port. Its hold reaches that channel only (``o_halt[c]``,
+  ``o_refresh_hold[c]``): the other subchannel keeps serving during an update. INIT_STATUS
+  phyupd / ctrlupd are the OR over the channels. The supervisor's TMO_CTRLUPD pulse (one fault
+  source for both channels) withdraws the controller update of every channel.
+* Software MRS, MPR read and the list hold every channel's updates (the enable of each update
+  engine) as before.
+* The MPR read is DDR4's: it runs on channel 0 (the only channel of a DDR4 configuration). At
+  DDR5 INIT_CTRL.mpr starts nothing and sets INIT_STATUS[20] (mpr_refused) until the next
+  INIT_CTRL.mpr; MRR is not in this release.
+* At DDR5 (``cfg_t.PROTO``) a rank command names bank 0 of its rank (the global bank index of
+  ``rank_gb`` across the rank, bank-group and bank fields), and every mode-register command is
+  an MRS whose row carries the MRW fields (row[7:0] OP, row[15:8] MRA, row[16] CW), which the
+  DDR5 DFI command stage sends as MRW (``doc/units/ddr5.rst``): an MRS step takes
+  INIT_STEP_ARG[16:0] as that row, an RCW step INIT_STEP_ARG[15:0] with CW set, a software MRS
+  MRS_CMD[16:0] (MRS_CMD[20:18], the DDR4 mode register, has no meaning at DDR5, and no MRS is
+  refused as an MPR entry). ZQCL, CKE_LOW and CKE_HIGH steps end at once with no effect (DDR5
+  has no CKE pin; its ZQ calibration is the ZQCal Start / Latch pair, which the controller does
+  not issue in this release). RESET_n steps are as at DDR4.
+* The reset value of the list is the DDR4 power-up sequence at every configuration: server-ddr5
+  software writes its DDR5 list (or sets DFI_CTRL.init_skip) before INIT_CTRL.start.
+
+Supervisor (``ard_safety``, ``ard_safety_tmo``):
+
+* TMO_CTRLUPD, TMO_PHYUPD_RESP and TMO_PHYUPD0..3 count on each channel's own handshake (one
+  counter set per channel, the same limits); ``tmo_ctrlupd`` and ``tmo_phyupd`` are the OR
+  over the channels.
+* Refresh-overdue watchdog: one counter per rank of each channel, on that channel's row
+  commands; the rank of a command is ``gb_rank`` of its bank fields (at DDR5 a REF names bank 0
+  of its rank). tREFI is TIM_REFI at DDR4 and D5_TIM_REFI at DDR5 (``ard_ddrc`` gives the
+  supervisor the protocol's value). The limit stays 9 x tREFI plus WDOG_REFRESH: the DDR5
+  standard allows at most 5 x tREFI between two REFab at the normal rate, so the watchdog is
+  looser there than the standard, never tighter.
+* Forward progress: the watchdog over all channels (no command on any channel while a request
+  is queued in any channel or a port is busy, and no channel held) and, with more than one
+  channel, one per channel (no command on a channel while a request is queued in it and it is
+  not held), so a subchannel that stops while the other runs is caught. ``wdog_progress`` is
+  the OR of them.
+* ``ard_ddrc`` ORs every channel's fault sources into ``fault_src`` (``doc/units/channel.rst``).
+
 Interfaces and interface notes
 ==============================
 

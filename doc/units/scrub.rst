@@ -122,6 +122,29 @@ state is DEV_MARK_MARGIN[0], readable at any time; the fault output stays assert
 entry until software clears the collector's status, which is its acknowledgement of the
 degraded coverage (it enabled the state in the first place).
 
+Channels (server-ddr5)
+======================
+
+With more than one channel (``cfg_t.NUM_CH``) the error log takes one decoder report and one
+set of error pulses (write buffer, encoder parity, read valid, CA and CRC alerts, monitor) per
+channel; the ports' parity errors are shared and count as channel 0's. Every report and pulse
+sets its class's status bit. The record of a cycle is chosen as above, the decoder reports
+first (channel 0's before channel 1's); the other errors of the cycle count as overflow. A
+record names its channel in ELOG_*_INFO[28] (the subchannel at server-ddr5, 0 with one
+channel): the channel of its report, or for a pulse class the lowest channel that had it.
+
+``ard_errlog_dev`` is instantiated once per channel: each channel has its own device CE
+counters, leak, threshold crossing, DEV_MARK bitmap and margin policy, and its marks go to its
+own decoders (``o_dev_mark[c]``): a mark names a device of one subchannel. The registers of
+0x880-0x8AC (DEV_CE_*, DEV_MARK*) reach the channel of CTRL.UNIT_CH (``doc/registers.rst``,
+"Per-channel unit registers"); the log records and ELOG_* are shared. The device CE counter of
+a line is chosen by the rank of its bank (``gb_rank`` of the global bank index), so the DDR5
+line address, whose rank is a bit of the global bank index, counts in the right rank.
+The mark, refused-mark and degraded pulses of the channels are ORed into the fault sources and
+interrupts.
+
+With one channel everything is as described above.
+
 Patrol scrub
 ============
 

@@ -9,6 +9,7 @@ package ard_test_pkg;
   `include "ard_test_base.svh"
   `include "ard_test_smoke.svh"
   `include "ard_test_regs.svh"
+  `include "ard_test_regs_ddr5.svh"
   `include "ard_test_rand_mix.svh"
   `include "ard_test_clocks.svh"
   `include "ard_test_bursts.svh"
@@ -110,6 +111,10 @@ package ard_test_pkg;
       end
       "regs": begin
         ard_test_regs t = new(env, name, seed);
+        return t;
+      end
+      "regs_ddr5": begin
+        ard_test_regs_ddr5 t = new(env, name, seed);
         return t;
       end
       "rand_mix": begin

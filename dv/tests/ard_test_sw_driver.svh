@@ -112,9 +112,13 @@ class ard_test_sw_driver extends ard_test_base;
   function void chk_addresses();
     string tn[32];
     string pn[9];
+    string d5n[27];
     tn = '{"CL", "CWL", "AL", "PL", "RCD", "RP", "RAS", "RC", "RTP", "WR", "CCD_S", "CCD_L",
            "RRD_S", "RRD_L", "WTR_S", "WTR_L", "FAW", "RFC", "REFI", "XP", "XS", "MRD", "MOD",
            "ZQCS", "ZQCL", "CKE", "CKSRE", "CKSRX", "RTR_RD", "RTR_WR", "RTW_EXTRA", "WR_CRC_DM"};
+    d5n = '{"CL", "CWL", "RCD", "RP", "RAS", "RC", "RTP", "WR", "CCD_S", "CCD_L", "CCD_L_WR",
+            "CCD_S_WR", "WTR_S", "WTR_L", "RTW_EXTRA", "RRD_S", "RRD_L", "FAW", "PPD", "RTR_RD",
+            "RTR_WR", "RFC", "RFCSB", "REFSBRD", "REFI", "MRD", "MRW"};
     pn = '{"CYCLES", "RD_BEATS", "WR_BEATS", "ACT", "PRE", "RD", "WR", "ROW_HIT", "FWD"};
     // Register file (ard_regs_map_pkg)
     chk("ARD_REG_ID", ard_regs_map_pkg::REG_ID);
@@ -143,6 +147,26 @@ class ard_test_sw_driver extends ard_test_base;
       chk({"ARD_REG_TIM_", tn[i]}, ard_regs_map_pkg::REG_TIM_BASE + 4 * i);
     end
     chk("ARD_REG_TIM_PREAMBLE", ard_regs_map_pkg::REG_TIM_PREAMBLE);
+    for (int i = 0; i < int'(ard_regs_map_pkg::NUM_D5_TIM); i++) begin
+      chk({"ARD_REG_D5_TIM_", d5n[i]}, ard_regs_map_pkg::REG_D5_TIM_BASE + 4 * i);
+    end
+    chk("ARD_REG_D5_TIM_PREAMBLE", ard_regs_map_pkg::REG_D5_TIM_PREAMBLE);
+    for (int k = 0; k < int'(ard_regs_map_pkg::D5_AMAP_SEL_REGS); k++) begin
+      chk($sformatf("ARD_REG_D5_AMAP_SEL(%0d)", k), ard_regs_map_pkg::REG_D5_AMAP_BASE + 4 * k);
+    end
+    chk("ARD_REG_D5_AMAP_SUBCH_SEL", ard_regs_map_pkg::REG_D5_AMAP_SUBCH_SEL);
+    chk("ARD_REG_D5_AMAP_SUBCH_XOR", ard_regs_map_pkg::REG_D5_AMAP_SUBCH_XOR);
+    for (int b = 0; b < 3; b++) begin
+      chk($sformatf("ARD_REG_D5_AMAP_BG_XOR(%0d)", b),
+          ard_regs_map_pkg::REG_D5_AMAP_BG_XOR0 + 4 * b);
+    end
+    for (int b = 0; b < 2; b++) begin
+      chk($sformatf("ARD_REG_D5_AMAP_BA_XOR(%0d)", b),
+          ard_regs_map_pkg::REG_D5_AMAP_BA_XOR0 + 4 * b);
+    end
+    chk("ARD_REG_D5_AMAP_RANK_XOR", ard_regs_map_pkg::REG_D5_AMAP_RANK_XOR);
+    chk("ARD_REG_D5_AMAP_WIN_BASE", ard_regs_map_pkg::REG_D5_AMAP_WIN_BASE);
+    chk("ARD_REG_D5_AMAP_WIN_LIMIT", ard_regs_map_pkg::REG_D5_AMAP_WIN_LIMIT);
     chk("ARD_REG_DFI_TPHY_WRLAT", ard_regs_map_pkg::REG_DFI_TPHY_WRLAT);
     chk("ARD_REG_DFI_TRDDATA_EN", ard_regs_map_pkg::REG_DFI_TRDDATA_EN);
     chk("ARD_REG_DFI_TPHY_RDLAT", ard_regs_map_pkg::REG_DFI_TPHY_RDLAT);
@@ -428,6 +452,9 @@ class ard_test_sw_driver extends ard_test_base;
     chk("ARD_SCRUB_CTRL_ONCE", one << ard_scrub_regs_pkg::SCRUB_CTRL_ONCE_BIT);
     chk("ARD_SCRUB_CTRL_POISON_UE", one << ard_scrub_regs_pkg::SCRUB_CTRL_POISON_BIT);
     chk("ARD_SCRUB_CTRL_PASS_TIME", one << ard_scrub_regs_pkg::SCRUB_CTRL_PASS_TIME_BIT);
+    chk("ARD_CTRL_UNIT_CH_SHIFT", ard_regs_map_pkg::CTRL_UNIT_CH_LSB);
+    chk("ARD_HWCFG0_PROTO_SHIFT", ard_regs_map_pkg::HWCFG0_PROTO_LSB);
+    chk("ARD_HWCFG0_CH_M1_SHIFT", ard_regs_map_pkg::HWCFG0_CH_LSB);
     chk("ARD_INIT_CTRL_START", one << ard_safety_regs_pkg::INIT_CTRL_START_BIT);
     chk("ARD_INIT_CTRL_MRS", one << ard_safety_regs_pkg::INIT_CTRL_MRS_BIT);
     chk("ARD_INIT_CTRL_MPR", one << ard_safety_regs_pkg::INIT_CTRL_MPR_BIT);

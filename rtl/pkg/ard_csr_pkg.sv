@@ -369,14 +369,26 @@ package ard_csr_pkg;
     c.refr.xsdll            = 16'd1024;  // tDLLK of DDR4-3200
     c.inject = '0;
     // server-ddr5: the test plan's DDR5-3200 timing set and the default DDR5 map (the DDR5
-    // fields of a DDR4 configuration are zero and have no register). The DDR4 fields above that
-    // a DDR5 channel also reads (DFI latencies, scheduler, refresh interval and limits) keep
-    // their DDR4 values here; the DDR5 reset values of those belong to the registers page.
+    // fields of a DDR4 configuration are zero and have no register).
     c.d5_tim  = '0;
     c.d5_amap = '0;
     if (cfg.PROTO == PROTO_DDR5) begin
       c.d5_tim  = D5_TIM_3200;
       c.d5_amap = ddr5_amap_default(ddr5_cfg_of(cfg));
+      // The DDR4 fields that a DDR5 channel also reads take DDR5 values. DFI latencies for
+      // CL 26 / CWL 24 with the test PHY's 2 nCK each way (doc/integration.rst, "DFI timing
+      // parameters": tphy_wrlat = WL - 2, trddata_en = RL - 2; DDR5 has no AL and no PL).
+      c.dfi.tphy_wrlat = D5_TIM_3200.cwl - 16'd2;
+      c.dfi.trddata_en = D5_TIM_3200.cl - 16'd2;
+      c.dfi.tphy_rdlat = 16'd8;
+      // Refresh: tREFI 3.9 us and tRFC1 of the DDR5 set; the DDR5 standard allows 4 REFab
+      // postponed and 4 pulled in at the normal rate (8 of each in fine-granularity mode).
+      c.tim.refi             = D5_TIM_3200.refi;
+      c.tim.rfc              = D5_TIM_3200.rfc;
+      c.refr.ref_postpone_max = 4'd4;
+      c.refr.ref_pullin_max   = 4'd4;
+      c.refr.ref_postpone_2x  = 5'd8;
+      c.refr.ref_pullin_2x    = 5'd8;
     end
     return c;
   endfunction

@@ -11,6 +11,9 @@
 package ard_regs_map_pkg;
 
   import ard_pkg::*;
+  import ard_ecc_pkg::*;
+  import ard_ddr5_pkg::*;
+  import ard_ddr5_tim_pkg::*;
   import ard_csr_pkg::*;
   import ard_cim_regs_pkg::*;
   import ard_refresh_regs_pkg::*;
@@ -41,7 +44,7 @@ package ard_regs_map_pkg;
     REG_AMAP_WIN_LIMIT = 12'h134,
     REG_AMAP_BA_XOR0 = 12'h138,
     REG_AMAP_BA_XOR1 = 12'h13C,
-    REG_D5_TIM_BASE = 12'hC00,  // server-ddr5: d5_tim_cfg_t, one field per register
+    REG_D5_TIM_BASE = 12'hE00,  // server-ddr5: d5_tim_cfg_t, one field per register
     REG_D5_AMAP_BASE = 12'hD00,  // server-ddr5: ddr5_amap_cfg_t
     REG_TIM_BASE = 12'h200,
     REG_TIM_PREAMBLE = 12'h280,  // [0] rd_pre2, [1] wr_pre2
@@ -78,8 +81,17 @@ package ard_regs_map_pkg;
   typedef enum int unsigned {
     CTRL_PERF_FREEZE_BIT = 0,  // RW: counters hold their value
     CTRL_PERF_CLEAR_BIT = 1,  // WO: counters and snapshot to 0
-    CTRL_PERF_SNAP_BIT = 2  // WO: copy all counters to the snapshot
+    CTRL_PERF_SNAP_BIT = 2,  // WO: copy all counters to the snapshot
+    CTRL_UNIT_CH_LSB = 8  // RW with more than one channel: channel of the unit registers
   } ctrl_bit_e;
+  // CTRL.UNIT_CH: the channel whose command monitor, refresh manager, scrub unit and device
+  // CE counters and marks a unit-register access reaches (a flop only with two channels).
+  localparam int unsigned UNIT_CH_W = $clog2(MAX_CH);
+
+  // HWCFG0 fields added for the protocol and the channel count (bits 15:12; 0 in the DDR4
+  // configurations, whose value is unchanged).
+  localparam int unsigned HWCFG0_PROTO_LSB = 12;  // [13:12] PROTO_DDR4 0, PROTO_DDR5 1
+  localparam int unsigned HWCFG0_CH_LSB = 14;  // [15:14] channels - 1
 
   // Interrupt status bits (one per error event of csr_event_t).
   // Bits 0..7 come from the error events of csr_event_t (ard_perf_counters), bits 8..31 are
@@ -173,7 +185,24 @@ package ard_regs_map_pkg;
   // server-ddr5 timing registers: the 27 values of d5_tim_cfg_t in field order (cl first), one
   // per register from REG_D5_TIM_BASE, then one register with the two preamble bits.
   localparam int unsigned NUM_D5_TIM = 27;
-  localparam reg_addr_t REG_D5_TIM_LAST = REG_D5_TIM_BASE + reg_addr_t'(4 * NUM_D5_TIM);
+  localparam reg_addr_t REG_D5_TIM_PREAMBLE = REG_D5_TIM_BASE + reg_addr_t'(4 * NUM_D5_TIM);
+  localparam reg_addr_t REG_D5_TIM_LAST = REG_D5_TIM_PREAMBLE;  // [0] rd_pre2, [1] wr_pre2
+  localparam int unsigned D5_TIM_VALUES_W = NUM_D5_TIM * D5_TIM_W;  // the values, cl first
+
+  // server-ddr5 address map registers (ddr5_amap_cfg_t), from REG_D5_AMAP_BASE: six selector
+  // registers of five 6-bit selectors each (line-address bits 5k .. 5k+4), then one register
+  // per remaining field, bank-group, bank and rank masks in index order.
+  localparam int unsigned D5_AMAP_SEL_REGS = DDR5_AMAP_SEL_BITS / AMAP_SEL_PER_REG;
+  localparam reg_addr_t REG_D5_AMAP_SEL_LAST =
+      REG_D5_AMAP_BASE + reg_addr_t'(4 * (D5_AMAP_SEL_REGS - 1));
+  localparam reg_addr_t REG_D5_AMAP_SUBCH_SEL = 12'hD18;  // [5:0] subch_sel
+  localparam reg_addr_t REG_D5_AMAP_SUBCH_XOR = 12'hD1C;  // [31:0] subch_xor_mask
+  localparam reg_addr_t REG_D5_AMAP_BG_XOR0 = 12'hD20;  // [16:0] bg_xor_mask[0], [1] +4, [2] +8
+  localparam reg_addr_t REG_D5_AMAP_BA_XOR0 = 12'hD2C;  // [16:0] ba_xor_mask[0], [1] +4
+  localparam reg_addr_t REG_D5_AMAP_RANK_XOR = 12'hD34;  // [16:0] rank_xor_mask[0]
+  localparam reg_addr_t REG_D5_AMAP_WIN_BASE = 12'hD38;  // [19:0] win_base
+  localparam reg_addr_t REG_D5_AMAP_WIN_LIMIT = 12'hD3C;  // [19:0] win_limit
+  localparam reg_addr_t REG_D5_AMAP_LAST = REG_D5_AMAP_WIN_LIMIT;
 
   // DFI
   typedef enum int unsigned {
@@ -232,6 +261,15 @@ package ard_regs_map_pkg;
     return hit && (addr[1:0] == 2'b00) && (addr != 12'h11C);
   endfunction
 
+  // Is addr one of the server-ddr5 configuration registers (d5_tim, d5_amap)? They exist at
+  // PROTO_DDR5 only (cfg_reg_access); in the DDR4 configurations these addresses are unmapped.
+  function automatic bit is_d5_cfg_reg(input reg_addr_t addr);
+    bit hit;
+    hit = in_range(addr, REG_D5_TIM_BASE, REG_D5_TIM_LAST);
+    hit |= in_range(addr, REG_D5_AMAP_BASE, REG_D5_AMAP_LAST);
+    return hit && (addr[1:0] == 2'b00);
+  endfunction
+
   // Is addr a register owned by a unit (its access type from the unit's register package,
   // its read data from the unit)? At most one unit owns an address (checked in ard_regfile).
   function automatic bit is_unit_reg(input reg_addr_t addr);
@@ -273,7 +311,19 @@ package ard_regs_map_pkg;
     return acc;
   endfunction
 
-  // Access type of every register.
+  // Is addr a unit register of a channel's units (command monitor, refresh manager, scrub
+  // unit): with more than one channel it reaches the channel of CTRL.UNIT_CH only.
+  function automatic bit is_ch_unit_reg(input reg_addr_t addr);
+    bit hit;
+    bit scrub_unit;
+    scrub_unit = in_range(addr, REG_SCRUB_CTRL, REG_SCRUB_DEMAND_CNT);
+    hit = (cim_reg_access(addr) != ACC_NONE) || (refresh_reg_access(addr) != ACC_NONE);
+    hit |= scrub_unit && (scrub_reg_access(addr) != ACC_NONE);
+    return hit;
+  endfunction
+
+  // Access type of every register of the DDR4 map (the server-ddr5 configuration registers
+  // are added by cfg_reg_access).
   function automatic reg_access_e reg_access(input reg_addr_t addr);
     reg_access_e acc;
     acc = ACC_NONE;
@@ -296,16 +346,32 @@ package ard_regs_map_pkg;
     return acc;
   endfunction
 
+  // Access type of every register of a configuration: the map of reg_access, and at
+  // PROTO_DDR5 the server-ddr5 configuration registers.
+  // verilator lint_off UNUSEDSIGNAL
+  // (only the protocol of the configuration decides)
+  function automatic reg_access_e cfg_reg_access(input cfg_t cfg, input reg_addr_t addr);
+    reg_access_e acc;
+    acc = reg_access(addr);
+    if ((cfg.PROTO == PROTO_DDR5) && is_d5_cfg_reg(addr)) begin
+      acc = ACC_RW;
+    end
+    return acc;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // -------------------------------------------------------------------------------------------
   // Configuration struct to and from register words
   // -------------------------------------------------------------------------------------------
-  // verilator lint_off UNUSEDSIGNAL
-  // (the server-ddr5 fields d5_tim and d5_amap have no register decode yet)
+  // The server-ddr5 fields (d5_tim, d5_amap) are decoded here for every configuration; the
+  // register file reaches them at PROTO_DDR5 only (cfg_reg_access).
   function automatic reg_data_t cfg_read(input csr_cfg_t c, input reg_addr_t addr);
     reg_data_t v;
     logic [NUM_TIM-1:0][TIM_W-1:0] tim;
-    v   = '0;
-    tim = c.tim[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W];
+    logic [NUM_D5_TIM-1:0][D5_TIM_W-1:0] d5_tim;
+    v      = '0;
+    tim    = c.tim[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W];
+    d5_tim = c.d5_tim[$bits(d5_tim_cfg_t)-1-:D5_TIM_VALUES_W];
     if (in_range(addr, REG_AMAP_SEL_BASE, REG_AMAP_SEL_BASE + 12'h18)) begin
       for (int k = 0; k < AMAP_SEL_PER_REG; k++) begin
         int unsigned bit_idx;
@@ -320,6 +386,18 @@ package ard_regs_map_pkg;
     end else if (in_range(addr, REG_QOS_CREDIT_BASE, REG_QOS_CREDIT_LAST)) begin
       v[7:0]   = c.qos.credit_rate[word_of(addr, REG_QOS_CREDIT_BASE)];
       v[27:16] = c.qos.credit_max[word_of(addr, REG_QOS_CREDIT_BASE)];
+    end else if (in_range(addr, REG_D5_TIM_BASE, REG_D5_TIM_PREAMBLE - reg_addr_t'(4))) begin
+      // d5_tim_cfg_t lists cl first (most significant): register D5_TIM_BASE + 4i is field i.
+      v[D5_TIM_W-1:0] = d5_tim[NUM_D5_TIM-1-word_of(addr, REG_D5_TIM_BASE)];
+    end else if (in_range(addr, REG_D5_AMAP_BASE, REG_D5_AMAP_SEL_LAST)) begin
+      for (int k = 0; k < AMAP_SEL_PER_REG; k++) begin
+        v[k*AMAP_SEL_W+:AMAP_SEL_W] =
+            c.d5_amap.sel[word_of(addr, REG_D5_AMAP_BASE)*AMAP_SEL_PER_REG+k];
+      end
+    end else if (in_range(addr, REG_D5_AMAP_BG_XOR0, REG_D5_AMAP_BG_XOR0 + reg_addr_t'(8))) begin
+      v[DDR5_CW_ROW_W-1:0] = c.d5_amap.bg_xor_mask[word_of(addr, REG_D5_AMAP_BG_XOR0)];
+    end else if (in_range(addr, REG_D5_AMAP_BA_XOR0, REG_D5_AMAP_BA_XOR0 + reg_addr_t'(4))) begin
+      v[DDR5_CW_ROW_W-1:0] = c.d5_amap.ba_xor_mask[word_of(addr, REG_D5_AMAP_BA_XOR0)];
     end else begin
       unique case (addr)
         REG_AMAP_BG_XOR0:   v[ROW_W-1:0] = c.amap.bg_xor_mask[0];
@@ -413,12 +491,17 @@ package ard_regs_map_pkg;
         end
         REG_INJ_ADDR: v = c.inject.addr;
         REG_INJ_SKIP: v[15:0] = c.inject.skip;
+        REG_D5_TIM_PREAMBLE:   v[1:0] = {c.d5_tim.wr_pre2, c.d5_tim.rd_pre2};
+        REG_D5_AMAP_SUBCH_SEL: v[DDR5_AMAP_SEL_W-1:0] = c.d5_amap.subch_sel;
+        REG_D5_AMAP_SUBCH_XOR: v = c.d5_amap.subch_xor_mask;
+        REG_D5_AMAP_RANK_XOR:  v[DDR5_CW_ROW_W-1:0] = c.d5_amap.rank_xor_mask[0];
+        REG_D5_AMAP_WIN_BASE:  v[DDR5_AMAP_WIN_W-1:0] = c.d5_amap.win_base;
+        REG_D5_AMAP_WIN_LIMIT: v[DDR5_AMAP_WIN_W-1:0] = c.d5_amap.win_limit;
         default: v = '0;
       endcase
     end
     return v;
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // Write of one configuration register: the word is merged under the byte strobes and its
   // fields are stored; bits without a field are ignored.
@@ -427,9 +510,11 @@ package ard_regs_map_pkg;
     csr_cfg_t c;
     reg_data_t v;
     logic [NUM_TIM-1:0][TIM_W-1:0] tim;
-    c   = c_in;
-    v   = merge_strb(cfg_read(c_in, addr), wdata, strb);
-    tim = c.tim[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W];
+    logic [NUM_D5_TIM-1:0][D5_TIM_W-1:0] d5_tim;
+    c      = c_in;
+    v      = merge_strb(cfg_read(c_in, addr), wdata, strb);
+    tim    = c.tim[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W];
+    d5_tim = c.d5_tim[$bits(d5_tim_cfg_t)-1-:D5_TIM_VALUES_W];
     if (in_range(addr, REG_AMAP_SEL_BASE, REG_AMAP_SEL_BASE + 12'h18)) begin
       for (int k = 0; k < AMAP_SEL_PER_REG; k++) begin
         int unsigned bit_idx;
@@ -444,6 +529,18 @@ package ard_regs_map_pkg;
     end else if (in_range(addr, REG_QOS_CREDIT_BASE, REG_QOS_CREDIT_LAST)) begin
       c.qos.credit_rate[word_of(addr, REG_QOS_CREDIT_BASE)] = v[7:0];
       c.qos.credit_max[word_of(addr, REG_QOS_CREDIT_BASE)]  = v[27:16];
+    end else if (in_range(addr, REG_D5_TIM_BASE, REG_D5_TIM_PREAMBLE - reg_addr_t'(4))) begin
+      d5_tim[NUM_D5_TIM-1-word_of(addr, REG_D5_TIM_BASE)] = v[D5_TIM_W-1:0];
+      c.d5_tim[$bits(d5_tim_cfg_t)-1-:D5_TIM_VALUES_W] = d5_tim;
+    end else if (in_range(addr, REG_D5_AMAP_BASE, REG_D5_AMAP_SEL_LAST)) begin
+      for (int k = 0; k < AMAP_SEL_PER_REG; k++) begin
+        c.d5_amap.sel[word_of(addr, REG_D5_AMAP_BASE)*AMAP_SEL_PER_REG+k] =
+            v[k*AMAP_SEL_W+:AMAP_SEL_W];
+      end
+    end else if (in_range(addr, REG_D5_AMAP_BG_XOR0, REG_D5_AMAP_BG_XOR0 + reg_addr_t'(8))) begin
+      c.d5_amap.bg_xor_mask[word_of(addr, REG_D5_AMAP_BG_XOR0)] = v[DDR5_CW_ROW_W-1:0];
+    end else if (in_range(addr, REG_D5_AMAP_BA_XOR0, REG_D5_AMAP_BA_XOR0 + reg_addr_t'(4))) begin
+      c.d5_amap.ba_xor_mask[word_of(addr, REG_D5_AMAP_BA_XOR0)] = v[DDR5_CW_ROW_W-1:0];
     end else begin
       unique case (addr)
         REG_AMAP_BG_XOR0:   c.amap.bg_xor_mask[0] = v[ROW_W-1:0];
@@ -538,6 +635,12 @@ package ard_regs_map_pkg;
         end
         REG_INJ_ADDR: c.inject.addr = line_addr_t'(v & 32'h7FFF_FFFF);
         REG_INJ_SKIP: c.inject.skip = v[15:0];
+        REG_D5_TIM_PREAMBLE:   {c.d5_tim.wr_pre2, c.d5_tim.rd_pre2} = v[1:0];
+        REG_D5_AMAP_SUBCH_SEL: c.d5_amap.subch_sel = v[DDR5_AMAP_SEL_W-1:0];
+        REG_D5_AMAP_SUBCH_XOR: c.d5_amap.subch_xor_mask = v;
+        REG_D5_AMAP_RANK_XOR:  c.d5_amap.rank_xor_mask[0] = v[DDR5_CW_ROW_W-1:0];
+        REG_D5_AMAP_WIN_BASE:  c.d5_amap.win_base = v[DDR5_AMAP_WIN_W-1:0];
+        REG_D5_AMAP_WIN_LIMIT: c.d5_amap.win_limit = v[DDR5_AMAP_WIN_W-1:0];
         default: ;
       endcase
     end

@@ -6,6 +6,10 @@
 // and returns read data and error as one response pulse. Registers owned by a unit (status,
 // commands, logs) are read from the unit's read multiplexer through o_ureg_addr / i_ureg_rdata
 // and written by the unit from the write stream: every accepted write is sent on o_reg_wr_*.
+// With more than one channel, CTRL.UNIT_CH names the channel whose unit registers (command
+// monitor, refresh manager, scrub unit) an access reaches: o_ureg_ch selects the read data and
+// o_reg_wr_ch_valid carries a write of such a register to that channel only (every other write
+// goes to every channel). The server-ddr5 configuration registers exist at PROTO_DDR5 only.
 // Latency: request pulse to response pulse 2 cycles (decode register, then access and
 // response register). o_irq is registered.
 // Handshakes: one request at a time (the APB slave waits for the response); no backpressure.
@@ -38,6 +42,9 @@ module ard_regfile
   // Unit-owned registers: address of the access in progress, read data (OR of the units)
   output reg_addr_t                     o_ureg_addr,
   input  reg_data_t                     i_ureg_rdata,
+  // Channel of the unit registers (CTRL.UNIT_CH) and the write pulse of each channel
+  output logic      [UNIT_CH_W-1:0]     o_ureg_ch,
+  output logic      [CFG.NUM_CH-1:0]    o_reg_wr_ch_valid,
   // Performance counters
   output logic                          o_perf_freeze,
   output logic                          o_perf_clear,
@@ -49,14 +56,16 @@ module ard_regfile
   output logic                          o_irq
 );
 
-  localparam reg_data_t HWCFG0 = {
-    8'(CFG.AXI_DATA_W / 8),
-    8'(CFG.NUM_DQ),
-    4'd0,
-    4'(CFG.DEV_W),
-    4'(CFG.NUM_RANKS),
-    4'(CFG.NUM_PORTS)
-  };
+  localparam int unsigned NCH = CFG.NUM_CH;
+  // [15:14] channels - 1 and [13:12] protocol: 0 in the DDR4 configurations.
+  localparam reg_data_t HWCFG0 = (reg_data_t'(CFG.AXI_DATA_W / 8) << 24) |
+      (reg_data_t'(CFG.NUM_DQ) << 16) |
+      (reg_data_t'(NCH - 1) << HWCFG0_CH_LSB) |
+      (reg_data_t'(CFG.PROTO) << HWCFG0_PROTO_LSB) |
+      (reg_data_t'(CFG.DEV_W) << 8) |
+      (reg_data_t'(CFG.NUM_RANKS) << 4) |
+      reg_data_t'(CFG.NUM_PORTS);
+  localparam bit HAS_D5 = (CFG.PROTO == PROTO_DDR5);
   localparam reg_data_t HWCFG1 = {
     8'(CFG.MAX_RD_TXN), 8'(CFG.ROB_SLOTS), 8'(CFG.WRQ_DEPTH), 8'(CFG.RDQ_DEPTH)
   };
@@ -74,11 +83,12 @@ module ard_regfile
   logic        dec_err_r;
   logic        dec_cfg_r;   // a configuration register
   logic        dec_unit_r;  // a register owned by a unit
+  logic        dec_ch_unit_r;  // a unit register of a channel's units
   reg_access_e req_acc;
   logic        req_err;
 
   always_comb begin
-    req_acc = reg_access(i_req_addr);
+    req_acc = cfg_reg_access(CFG, i_req_addr);
     req_err = (req_acc == ACC_NONE) || (i_req_write && (req_acc == ACC_RO)) ||
         (i_req_write && !i_req_priv);
   end
@@ -99,8 +109,9 @@ module ard_regfile
       dec_strb_r  <= i_req_strb;
       dec_acc_r   <= req_acc;
       dec_err_r   <= req_err;
-      dec_cfg_r   <= is_cfg_reg(i_req_addr);
+      dec_cfg_r   <= is_cfg_reg(i_req_addr) || (HAS_D5 && is_d5_cfg_reg(i_req_addr));
       dec_unit_r  <= is_unit_reg(i_req_addr);
+      dec_ch_unit_r <= is_ch_unit_reg(i_req_addr);
     end
   end
 
@@ -128,6 +139,11 @@ module ard_regfile
     cfg_nxt = cfg_r;
     if (wr_ok && dec_cfg_r) begin
       cfg_nxt = cfg_write(cfg_r, dec_addr_r, dec_wdata_r, dec_strb_r);
+    end
+    // The server-ddr5 fields are constants of the DDR4 configurations (no flops).
+    if (!HAS_D5) begin
+      cfg_nxt.d5_tim  = CFG_RESET.d5_tim;
+      cfg_nxt.d5_amap = CFG_RESET.d5_amap;
     end
   end
 
@@ -169,6 +185,36 @@ module ard_regfile
       perf_snap_r  <= ctrl_wr && wbits[CTRL_PERF_SNAP_BIT] && !wbits[CTRL_PERF_CLEAR_BIT];
     end
   end
+
+  // CTRL.UNIT_CH: a flop with more than one channel, 0 otherwise. A value past the last
+  // channel is not stored.
+  logic [UNIT_CH_W-1:0] unit_ch_r;
+
+  if (NCH > 1) begin : g_unit_ch
+    logic [UNIT_CH_W-1:0] unit_ch_nxt;
+    logic [UNIT_CH_W-1:0] unit_ch_wr;
+
+    assign unit_ch_wr = dec_wdata_r[CTRL_UNIT_CH_LSB+:UNIT_CH_W];
+
+    always_comb begin
+      unit_ch_nxt = unit_ch_r;
+      if (ctrl_wr && dec_strb_r[CTRL_UNIT_CH_LSB/8] && (int'(unit_ch_wr) < NCH)) begin
+        unit_ch_nxt = unit_ch_wr;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        unit_ch_r <= '0;
+      end else begin
+        unit_ch_r <= unit_ch_nxt;
+      end
+    end
+  end else begin : g_one_ch
+    assign unit_ch_r = '0;
+  end
+
+  assign o_ureg_ch = unit_ch_r;
 
   assign o_perf_freeze = freeze_r;
   assign o_perf_clear  = perf_clear_r;
@@ -234,7 +280,10 @@ module ard_regfile
         REG_VERSION:    rdata = ARD_VERSION;
         REG_HWCFG0:     rdata = HWCFG0;
         REG_HWCFG1:     rdata = HWCFG1;
-        REG_CTRL:       rdata[CTRL_PERF_FREEZE_BIT] = freeze_r;
+        REG_CTRL: begin
+          rdata[CTRL_PERF_FREEZE_BIT]             = freeze_r;
+          rdata[CTRL_UNIT_CH_LSB+:UNIT_CH_W]      = unit_ch_r;
+        end
         REG_IRQ_STATUS: rdata[NUM_IRQ-1:0] = irq_status_r;
         REG_IRQ_ENABLE: rdata[NUM_IRQ-1:0] = irq_enable_r;
         default:        rdata = '0;
@@ -247,17 +296,23 @@ module ard_regfile
   reg_data_t rsp_rdata_r;
   logic      rsp_slverr_r;
   logic      reg_wr_valid_r;
+  logic [NCH-1:0] reg_wr_ch_valid_r;
+  logic      wr_ch_unit_r;  // the write is of a channel's unit register
   reg_addr_t reg_wr_addr_r;
   reg_data_t reg_wr_data_r;
   reg_strb_t reg_wr_strb_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_valid_r    <= 1'b0;
-      reg_wr_valid_r <= 1'b0;
+      rsp_valid_r       <= 1'b0;
+      reg_wr_valid_r    <= 1'b0;
+      reg_wr_ch_valid_r <= '0;
     end else begin
       rsp_valid_r    <= dec_valid_r;
       reg_wr_valid_r <= wr_ok;
+      for (int c = 0; c < NCH; c++) begin
+        reg_wr_ch_valid_r[c] <= wr_ok && (!dec_ch_unit_r || (int'(unit_ch_r) == c));
+      end
     end
   end
 
@@ -271,6 +326,7 @@ module ard_regfile
   always_ff @(posedge i_clk) begin
     if (wr_ok) begin
       reg_wr_addr_r <= dec_addr_r;
+      wr_ch_unit_r  <= dec_ch_unit_r;
       reg_wr_data_r <= dec_wdata_r;
       reg_wr_strb_r <= dec_strb_r;
     end
@@ -280,6 +336,7 @@ module ard_regfile
   assign o_rsp_rdata    = rsp_rdata_r;
   assign o_rsp_slverr   = rsp_slverr_r;
   assign o_reg_wr_valid = reg_wr_valid_r;
+  assign o_reg_wr_ch_valid = reg_wr_ch_valid_r;
   assign o_reg_wr_addr  = reg_wr_addr_r;
   assign o_reg_wr_data  = reg_wr_data_r;
   assign o_reg_wr_strb  = reg_wr_strb_r;
@@ -302,6 +359,7 @@ module ard_regfile
       a = reg_addr_t'(4 * w);
       ok &= unit_reg_owners(a) <= 1;
       ok &= !(is_unit_reg(a) && is_cfg_reg(a));
+      ok &= !(is_unit_reg(a) && is_d5_cfg_reg(a)) && !(is_cfg_reg(a) && is_d5_cfg_reg(a));
     end
     return ok;
   endfunction
@@ -325,6 +383,18 @@ module ard_regfile
       cfg_r
   ))
   else $error("ard_regfile: a refused access changed the configuration");
+  // A channel's write pulse is a subset of the write stream, and a write reaches at least one
+  // channel.
+  a_wr_ch_subset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_reg_wr_ch_valid != '0) == o_reg_wr_valid))
+  else $error("ard_regfile: channel write pulse without the write stream");
+  a_wr_ch_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_reg_wr_valid && wr_ch_unit_r) |-> $onehot(
+      o_reg_wr_ch_valid
+  ))
+  else $error("ard_regfile: a unit-register write of a channel reached more than one channel");
   a_irq_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq |-> $past(
       |(irq_status_r & irq_enable_r)

@@ -6,11 +6,15 @@
 // address, on a write to a read-only register and on a write with PPROT[0] = 0; reads at any
 // PPROT; PSTRB selects the bytes written) and drives the configuration struct, the register
 // write stream for the command monitor's timing copy, interrupt status/enable and o_irq; the
-// performance counters (ard_perf_counters) count the events.
+// performance counters (ard_perf_counters) count the events of every channel (they add). With
+// more than one channel, CTRL.UNIT_CH selects the channel of the unit registers of the command
+// monitor, refresh manager, scrub unit and error-log device counters (o_ureg_ch, and the
+// per-channel write pulse o_reg_wr_ch_valid).
 // Latency: an APB read or write completes in about 5 APB plus 6 controller cycles (request
 // crossing 1 APB + 3 controller cycles, register file 2, response crossing 1 controller + 3
 // APB cycles, PREADY 1 APB cycle).
-// Handshakes: APB4; o_reg_wr_valid is a single-cycle pulse per accepted register write.
+// Handshakes: APB4; o_reg_wr_valid is a single-cycle pulse per accepted register write, and
+// o_reg_wr_ch_valid[c] the same pulse for the channels that the write reaches.
 module ard_regs
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -43,8 +47,11 @@ module ard_regs
   // Unit-owned registers: address of the access in progress and the units' read data
   output logic [  APB_ADDR_W-1:0] o_ureg_addr,
   input  logic [  APB_DATA_W-1:0] i_ureg_rdata,
-  // Events and interrupt
-  input  csr_event_t              i_event,
+  // Channel of the unit registers (CTRL.UNIT_CH) and the write pulse of each channel
+  output logic [   UNIT_CH_W-1:0] o_ureg_ch,
+  output logic [  CFG.NUM_CH-1:0] o_reg_wr_ch_valid,
+  // Events (one struct per channel) and interrupt
+  input  csr_event_t [CFG.NUM_CH-1:0] i_event,
   input  logic [NUM_UNIT_IRQ-1:0] i_unit_irq,
   output logic                    o_irq
 );
@@ -168,6 +175,8 @@ module ard_regs
     .o_reg_wr_strb  (o_reg_wr_strb),
     .o_ureg_addr    (o_ureg_addr),
     .i_ureg_rdata   (i_ureg_rdata),
+    .o_ureg_ch      (o_ureg_ch),
+    .o_reg_wr_ch_valid (o_reg_wr_ch_valid),
     .o_perf_freeze  (perf_freeze),
     .o_perf_clear   (perf_clear),
     .o_perf_snap    (perf_snap),
@@ -177,7 +186,9 @@ module ard_regs
     .o_irq          (o_irq)
   );
 
-  ard_perf_counters u_perf_counters (
+  ard_perf_counters #(
+    .NCH(CFG.NUM_CH)
+  ) u_perf_counters (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_event   (i_event),

@@ -13,8 +13,16 @@
 // banks first) and sets INIT_STATUS.mrs_ack; INIT_CTRL.mpr runs an MPR read (ard_dfi_seq_mpr).
 // Latency: a step takes one fetch cycle plus its own time; a maintenance command is requested
 // in the cycle after the step is fetched.
-// Handshakes: maintenance valid/ack (valid and command held until ack, valid low in the cycle
-// after); DFI init_start/init_complete; register write stream and read multiplexer.
+// Channels (CFG.NUM_CH, the subchannels of server-ddr5): one initialization handshake and one
+// list; a command step of the list goes to every channel's maintenance port and ends when every
+// channel has acknowledged it; one update engine (PHY and controller update handshakes, drain,
+// PREA) and one maintenance port per channel, whose hold and refresh hold reach that channel
+// only; a software MRS goes to the channels of MRS_CMD's channel mask (0: every channel). At
+// DDR5 the MRS steps are MRW, the ZQCL and CKE steps are skipped, and an MPR read is refused
+// (INIT_STATUS.mpr_refused; DDR5 has no MPR of this form and MRR is not in this release).
+// Handshakes: maintenance valid/ack per channel (valid and command held until ack, valid low
+// in the cycle after); DFI init_start/init_complete; register write stream and read
+// multiplexer.
 module ard_dfi_seq
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -34,38 +42,38 @@ module ard_dfi_seq
   input  reg_strb_t                i_reg_wr_strb,
   input  reg_addr_t                i_ureg_addr,
   output reg_data_t                o_reg_rdata,
-  // DFI initialization and update interfaces
+  // DFI initialization interface (one) and update interfaces (one per channel)
   output logic                     o_dfi_init_start,
   input  logic                     i_dfi_init_complete,
-  input  logic                     i_dfi_phyupd_req,
-  input  logic [1:0]               i_dfi_phyupd_type,
-  output logic                     o_dfi_phyupd_ack,
-  output logic                     o_dfi_ctrlupd_req,
-  input  logic                     i_dfi_ctrlupd_ack,
-  input  logic                     i_ctrlupd_tmo,    // supervisor: ctrlupd_ack timeout
-  // Maintenance request port of the scheduler (requester MNT_DFI_SEQ)
-  output logic                     o_mnt_valid,
-  output row_cmd_t                 o_mnt_cmd,
-  output logic                     o_mnt_urgent,
-  input  logic                     i_mnt_ack,
-  // Command observation (the scheduler's registered outputs)
-  input  logic                     i_row_srx,        // SRX in the row slot
-  input  logic                     i_row_ref,        // REF in the row slot
-  input  logic [RANK_W-1:0]        i_row_rank,       // rank of the row-slot command
-  input  logic                     i_col_valid,      // column command in the column slot
-  // MPR read: RD to the DFI command stage, read data
+  input  logic [CFG.NUM_CH-1:0]    i_dfi_phyupd_req,
+  input  logic [CFG.NUM_CH-1:0][1:0] i_dfi_phyupd_type,
+  output logic [CFG.NUM_CH-1:0]    o_dfi_phyupd_ack,
+  output logic [CFG.NUM_CH-1:0]    o_dfi_ctrlupd_req,
+  input  logic [CFG.NUM_CH-1:0]    i_dfi_ctrlupd_ack,
+  input  logic [CFG.NUM_CH-1:0]    i_ctrlupd_tmo,    // supervisor: ctrlupd_ack timeout
+  // Maintenance request port of each channel's scheduler (requester MNT_DFI_SEQ)
+  output logic [CFG.NUM_CH-1:0]    o_mnt_valid,
+  output row_cmd_t [CFG.NUM_CH-1:0] o_mnt_cmd,
+  output logic [CFG.NUM_CH-1:0]    o_mnt_urgent,
+  input  logic [CFG.NUM_CH-1:0]    i_mnt_ack,
+  // Command observation (the schedulers' registered outputs; REF and its rank: channel 0)
+  input  logic [CFG.NUM_CH-1:0]    i_row_srx,        // SRX in the row slot
+  input  logic                     i_row_ref,        // REF in channel 0's row slot
+  input  logic [RANK_W-1:0]        i_row_rank,       // rank of channel 0's row-slot command
+  input  logic [CFG.NUM_CH-1:0]    i_col_valid,      // column command in the column slot
+  // MPR read (DDR4, channel 0): RD to the DFI command stage, read data
   output logic                     o_mpr_rd_valid,
   output col_cmd_t                 o_mpr_rd_cmd,
   input  logic                     i_mpr_rd_ack,     // the RD is in the DFI command stage
   input  logic [CFG.DFI_DATA_W-1:0] i_dfi_rddata,
   input  logic [DFI_PHASES-1:0]    i_dfi_rddata_valid,
-  output logic                     o_refresh_hold,   // hold the refresh manager's requests
+  output logic [CFG.NUM_CH-1:0]    o_refresh_hold,   // hold the refresh manager's requests
   output logic                     o_mpr_rd_window,  // read data valid is the MPR read's
-  // Levels to the DFI command stage
+  // Levels to the DFI command stages
   output logic                     o_reset_n,
   output logic [CFG.NUM_RANKS-1:0] o_cke,
   // Status
-  output logic                     o_halt,           // hold queue issue
+  output logic [CFG.NUM_CH-1:0]    o_halt,           // hold queue issue of each channel
   output logic                     o_init_done,      // list done or skipped
   output logic                     o_irq_init_done   // pulse: the list is done or skipped
 );
@@ -75,10 +83,14 @@ module ard_dfi_seq
   end
 
   localparam int unsigned NR = CFG.NUM_RANKS;
+  localparam int unsigned NCH = CFG.NUM_CH;
+  localparam bit DDR5 = (CFG.PROTO == PROTO_DDR5);
   localparam int unsigned STEP_W = $clog2(INIT_STEPS);
   localparam int unsigned OP_W = 13;  // stored INIT_STEP_OP bits [12:0]
   localparam int unsigned ARG_W = 24;  // stored INIT_STEP_ARG bits [23:0]
-  localparam int unsigned MRS_W = 26;  // stored MRS_CMD bits [25:0]
+  // Stored MRS_CMD bits: [25:0], and the channel mask [29:28] with more than one channel.
+  localparam int unsigned MRS_W = (NCH > 1) ? (MRS_CMD_CH_LSB + MAX_CH) : 26;
+  localparam int unsigned MPR_W = 26;  // stored MPR_CMD bits [25:0]
 
   // ---------------------------------------------------------------------------------------------
   // Registers: the list, MRS_CMD, MPR_CMD, UPD_CTRL, CTRLUPD_INTERVAL; read multiplexer
@@ -86,7 +98,7 @@ module ard_dfi_seq
   logic [INIT_STEPS-1:0][OP_W-1:0]  step_op;
   logic [INIT_STEPS-1:0][ARG_W-1:0] step_arg;
   logic [MRS_W-1:0]                 mrs_cmd;
-  logic [MRS_W-1:0]                 mpr_cmd;
+  logic [MPR_W-1:0]                 mpr_cmd;
   logic [4:0]                       upd_ctrl;
   logic [31:0]                      ctrlupd_intv;
   logic                             start_cmd;
@@ -99,7 +111,8 @@ module ard_dfi_seq
     .STEP_W(STEP_W),
     .OP_W  (OP_W),
     .ARG_W (ARG_W),
-    .MRS_W (MRS_W)
+    .MRS_W (MRS_W),
+    .MPR_W (MPR_W)
   ) u_regs (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -138,11 +151,12 @@ module ard_dfi_seq
   init_op_e          list_op;
   logic [2:0]        list_mr;
   logic [17:0]       list_arg;
-  logic              mnt_ack_list;
+  logic              mnt_ack_list;   // every channel has acknowledged the step's rank
 
   assign populated = i_dfi.rank_en[NR-1:0];
 
   ard_dfi_seq_list #(
+    .DDR5  (DDR5),
     .NR    (NR),
     .STEP_W(STEP_W),
     .OP_W  (OP_W),
@@ -173,17 +187,49 @@ module ard_dfi_seq
   );
 
   // ---------------------------------------------------------------------------------------------
-  // PHY and controller updates, MPR read
+  // Software MRS: the channels of MRS_CMD's mask (0: every channel), taken when no software MRS
+  // is in progress on any channel
   // ---------------------------------------------------------------------------------------------
-  logic              mrs_busy;
-  logic              mrs_ack;
-  logic              mrs_refused;
-  logic              upd_hold;
-  logic              upd_prea_req;
-  logic              upd_prea_done;
-  logic              phyupd_active;
-  logic              ctrlupd_active;
-  logic              upd_safe;
+  logic [NCH-1:0] mrs_busy_ch;
+  logic [NCH-1:0] mrs_ack_ch;
+  logic [NCH-1:0] mrs_refused_ch;
+  logic [NCH-1:0] mrs_sel;        // channels of the MRS_CMD in the register
+  logic [NCH-1:0] mrs_sel_r;      // channels of the last accepted software MRS
+  logic [NCH-1:0] mrs_start_ch;
+  logic           mrs_busy;
+  logic           mrs_ack;
+  logic           mrs_refused;
+
+  if (NCH > 1) begin : g_mrs_mask
+    logic [NCH-1:0] mask;
+    assign mask    = mrs_cmd[MRS_CMD_CH_LSB+:NCH];
+    assign mrs_sel = (mask == '0) ? '1 : mask;
+  end else begin : g_mrs_one
+    assign mrs_sel = 1'b1;
+  end
+
+  assign mrs_busy     = |mrs_busy_ch;
+  assign mrs_start_ch = (mrs_start && !mrs_busy) ? mrs_sel : '0;
+  assign mrs_ack      = ((mrs_ack_ch | ~mrs_sel_r) == '1);
+  assign mrs_refused  = |mrs_refused_ch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mrs_sel_r <= '1;
+    end else if (mrs_start && !mrs_busy) begin
+      mrs_sel_r <= mrs_sel;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // MPR read (DDR4, channel 0): after done, with no software MRS pending; it waits for updates
+  // to end and keeps new ones from starting (the update engines' enable is low while it is
+  // busy). At DDR5 a start is refused (INIT_STATUS.mpr_refused until the next start).
+  // ---------------------------------------------------------------------------------------------
+  logic [NCH-1:0]    upd_hold;
+  logic [NCH-1:0]    upd_safe;
+  logic [NCH-1:0]    phyupd_active;
+  logic [NCH-1:0]    ctrlupd_active;
   logic              mpr_busy;
   logic              mpr_hold;
   logic              mpr_mnt_req;
@@ -191,35 +237,8 @@ module ard_dfi_seq
   logic [RANK_W-1:0] mpr_mnt_rank;
   logic              mnt_ack_mpr;
   logic              mpr_mode;
+  logic              mpr_refused_r;
 
-  ard_dfi_seq_upd #(
-    .CFG(CFG)
-  ) u_upd (
-    .i_clk              (i_clk),
-    .i_rst_n            (i_rst_n),
-    .i_dfi              (i_dfi),
-    .i_prea_type        (upd_ctrl[UPD_CTRL_PREA_LSB+:4]),
-    .i_upd_srx          (upd_ctrl[UPD_CTRL_SRX_BIT]),
-    .i_ctrlupd_interval (ctrlupd_intv),
-    .i_enable           (done && !mrs_busy && !mpr_busy),
-    .i_row_srx          (i_row_srx),
-    .i_col_valid        (i_col_valid),
-    .i_dfi_phyupd_req   (i_dfi_phyupd_req),
-    .i_dfi_phyupd_type  (i_dfi_phyupd_type),
-    .o_dfi_phyupd_ack   (o_dfi_phyupd_ack),
-    .o_dfi_ctrlupd_req  (o_dfi_ctrlupd_req),
-    .i_dfi_ctrlupd_ack  (i_dfi_ctrlupd_ack),
-    .i_ctrlupd_tmo      (i_ctrlupd_tmo),
-    .o_prea_req         (upd_prea_req),
-    .i_prea_done        (upd_prea_done),
-    .o_hold             (upd_hold),
-    .o_safe             (upd_safe),
-    .o_phyupd_active    (phyupd_active),
-    .o_ctrlupd_active   (ctrlupd_active)
-  );
-
-  // MPR read: after done, with no software MRS pending; it waits for updates to end and keeps
-  // new ones from starting (the update engine's enable is low while it is busy).
   ard_dfi_seq_mpr #(
     .CFG(CFG)
   ) u_mpr (
@@ -227,10 +246,10 @@ module ard_dfi_seq
     .i_rst_n            (i_rst_n),
     .i_tim              (i_tim),
     .i_mpr_cmd          (mpr_cmd),
-    .i_start            (mpr_start),
+    .i_start            (mpr_start && !DDR5),
     .i_enable           (done && !mrs_busy),
-    .i_upd_busy         (upd_hold),
-    .i_safe             (upd_safe),
+    .i_upd_busy         (|upd_hold),
+    .i_safe             (upd_safe[0]),
     .i_row_ref          (i_row_ref),
     .i_row_rank         (i_row_rank),
     .o_mnt_req          (mpr_mnt_req),
@@ -249,41 +268,113 @@ module ard_dfi_seq
     .o_data             (mpr_data)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mpr_refused_r <= 1'b0;
+    end else if (mpr_start) begin
+      mpr_refused_r <= DDR5;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
-  // Maintenance requests (list, update PREA, MPR MRS, software MRS)
+  // Command steps of the list: to every channel; the step's rank is acknowledged to the list
+  // when every channel has acknowledged it (a channel that has answered asks no more meanwhile)
   // ---------------------------------------------------------------------------------------------
-  ard_dfi_seq_mnt #(
-    .NR   (NR),
-    .MRS_W(MRS_W)
-  ) u_mnt (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_populated  (populated),
-    .i_done       (done),
-    .i_upd_hold   (upd_hold),
-    .i_mpr_busy   (mpr_busy),
-    .i_mrs_cmd    (mrs_cmd),
-    .i_mrs_start  (mrs_start),
-    .i_list_req   (list_mnt_req),
-    .i_list_rank  (list_rank),
-    .i_list_op    (list_op),
-    .i_list_mr    (list_mr),
-    .i_list_arg   (list_arg),
-    .o_list_ack   (mnt_ack_list),
-    .i_prea_req   (upd_prea_req),
-    .o_prea_done  (upd_prea_done),
-    .i_mpr_req    (mpr_mnt_req),
-    .i_mpr_op     (mpr_mnt_op),
-    .i_mpr_rank   (mpr_mnt_rank),
-    .o_mpr_ack    (mnt_ack_mpr),
-    .o_mnt_valid  (o_mnt_valid),
-    .o_mnt_cmd    (o_mnt_cmd),
-    .o_mnt_urgent (o_mnt_urgent),
-    .i_mnt_ack    (i_mnt_ack),
-    .o_mrs_busy   (mrs_busy),
-    .o_mrs_ack    (mrs_ack),
-    .o_mrs_refused(mrs_refused)
-  );
+  logic [NCH-1:0] list_ack_ch;
+  logic [NCH-1:0] list_acked_r;
+  logic [NCH-1:0] list_req_ch;
+  logic [NCH-1:0] mpr_ack_ch;
+
+  assign list_req_ch  = list_mnt_req ? ~list_acked_r : '0;
+  assign mnt_ack_list = list_mnt_req && ((list_acked_r | list_ack_ch) == '1);
+  assign mnt_ack_mpr  = |mpr_ack_ch;  // only channel 0 is asked
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_acked_r <= '0;
+    end else if (mnt_ack_list) begin
+      list_acked_r <= '0;
+    end else begin
+      list_acked_r <= list_acked_r | list_ack_ch;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Per channel: PHY and controller updates, maintenance requests (list, update PREA, MPR MRS
+  // on channel 0, software MRS)
+  // ---------------------------------------------------------------------------------------------
+  for (genvar c = 0; c < NCH; c++) begin : g_ch
+    logic upd_prea_req;
+    logic upd_prea_done;
+
+    ard_dfi_seq_upd #(
+      .CFG(CFG)
+    ) u_upd (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dfi              (i_dfi),
+      .i_prea_type        (upd_ctrl[UPD_CTRL_PREA_LSB+:4]),
+      .i_upd_srx          (upd_ctrl[UPD_CTRL_SRX_BIT]),
+      .i_ctrlupd_interval (ctrlupd_intv),
+      .i_enable           (done && !mrs_busy && !mpr_busy),
+      .i_row_srx          (i_row_srx[c]),
+      .i_col_valid        (i_col_valid[c]),
+      .i_dfi_phyupd_req   (i_dfi_phyupd_req[c]),
+      .i_dfi_phyupd_type  (i_dfi_phyupd_type[c]),
+      .o_dfi_phyupd_ack   (o_dfi_phyupd_ack[c]),
+      .o_dfi_ctrlupd_req  (o_dfi_ctrlupd_req[c]),
+      .i_dfi_ctrlupd_ack  (i_dfi_ctrlupd_ack[c]),
+      .i_ctrlupd_tmo      (i_ctrlupd_tmo[c]),
+      .o_prea_req         (upd_prea_req),
+      .i_prea_done        (upd_prea_done),
+      .o_hold             (upd_hold[c]),
+      .o_safe             (upd_safe[c]),
+      .o_phyupd_active    (phyupd_active[c]),
+      .o_ctrlupd_active   (ctrlupd_active[c])
+    );
+
+    ard_dfi_seq_mnt #(
+      .CFG  (CFG),
+      .NR   (NR),
+      .MRS_W(MRS_W)
+    ) u_mnt (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_populated  (populated),
+      .i_done       (done),
+      .i_upd_hold   (upd_hold[c]),
+      .i_mpr_busy   (mpr_busy),
+      .i_mrs_cmd    (mrs_cmd),
+      .i_mrs_start  (mrs_start_ch[c]),
+      .i_list_req   (list_req_ch[c]),
+      .i_list_rank  (list_rank),
+      .i_list_op    (list_op),
+      .i_list_mr    (list_mr),
+      .i_list_arg   (list_arg),
+      .o_list_ack   (list_ack_ch[c]),
+      .i_prea_req   (upd_prea_req),
+      .o_prea_done  (upd_prea_done),
+      .i_mpr_req    (mpr_mnt_req && (c == 0)),
+      .i_mpr_op     (mpr_mnt_op),
+      .i_mpr_rank   (mpr_mnt_rank),
+      .o_mpr_ack    (mpr_ack_ch[c]),
+      .o_mnt_valid  (o_mnt_valid[c]),
+      .o_mnt_cmd    (o_mnt_cmd[c]),
+      .o_mnt_urgent (o_mnt_urgent[c]),
+      .i_mnt_ack    (i_mnt_ack[c]),
+      .o_mrs_busy   (mrs_busy_ch[c]),
+      .o_mrs_ack    (mrs_ack_ch[c]),
+      .o_mrs_refused(mrs_refused_ch[c])
+    );
+
+    assign o_halt[c] = !done || upd_hold[c] || mpr_hold;
+    // The refresh manager's maintenance requests wait while a rank is in MPR mode (the standard
+    // allows only MRS, RD, WR and REF there) and from the start of the channel's PHY or
+    // controller update to its end (the DFI update protocol allows no command while it is
+    // acknowledged; the hold starts at the drain, so no REF of the refresh manager is in the
+    // command pipeline at the acknowledge).
+    assign o_refresh_hold[c] = mpr_mode || upd_hold[c];
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Outputs and status
@@ -300,13 +391,6 @@ module ard_dfi_seq
 
   assign o_reset_n        = reset_n;
   assign o_cke            = cke;
-  assign o_halt           = !done || upd_hold || mpr_hold;
-  // The refresh manager's maintenance requests wait while a rank is in MPR mode (the standard
-  // allows only MRS, RD, WR and REF there) and from the start of a PHY or controller update to
-  // its end (the DFI update protocol allows no command while it is acknowledged; the hold
-  // starts at the drain, so no REF of the refresh manager is in the command pipeline at the
-  // acknowledge).
-  assign o_refresh_hold   = mpr_mode || upd_hold;
   assign o_init_done      = done;
   assign o_irq_init_done  = irq_r;
 
@@ -319,22 +403,31 @@ module ard_dfi_seq
     init_status[INIT_ST_STEP_LSB+:STEP_W]      = step;
     init_status[INIT_ST_MRS_BUSY_BIT]          = mrs_busy;
     init_status[INIT_ST_MRS_ACK_BIT]           = mrs_ack;
-    init_status[INIT_ST_PHYUPD_BIT]            = phyupd_active;
-    init_status[INIT_ST_CTRLUPD_BIT]           = ctrlupd_active;
+    init_status[INIT_ST_PHYUPD_BIT]            = |phyupd_active;
+    init_status[INIT_ST_CTRLUPD_BIT]           = |ctrlupd_active;
     init_status[INIT_ST_RESET_N_BIT]           = reset_n;
     init_status[INIT_ST_MPR_BUSY_BIT]          = mpr_busy;
     init_status[INIT_ST_MPR_DONE_BIT]          = mpr_data[MPR_DATA_VALID_BIT];
     init_status[INIT_ST_MRS_REFUSED_BIT]       = mrs_refused;
     init_status[INIT_ST_CKE_LSB+:NR]           = cke;
+    init_status[INIT_ST_MPR_REFUSED_BIT]       = mpr_refused_r;
   end
 
 `ifndef SYNTHESIS
   // Queue issue is held until the list is done.
   a_halt_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done |-> o_halt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !done |-> (o_halt == '1));
   // An MPR read holds issue while its rank is in MPR mode.
   a_halt_mpr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mpr_mode |-> o_halt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mpr_mode |-> (o_halt == '1));
+  // A list step's rank is acknowledged once, after every channel has acknowledged it.
+  a_list_ack_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((list_acked_r & list_ack_ch) == '0));
+  // No MPR read at DDR5.
+  if (DDR5) begin : g_ddr5_chk
+    a_no_mpr_ddr5 :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !mpr_busy);
+  end
 `endif
 
 endmodule

@@ -5,7 +5,9 @@
 // DFI handshakes (training handoff) and END. A WAIT ends at once on init_skip or a start;
 // between steps init_skip ends the list (RESET_n and CKE high on the populated ranks, a settle
 // time for tXP, then done and skipped) and a start restarts it from step 0. After done, a
-// start runs the list again.
+// start runs the list again. With DDR5 set (server-ddr5) the ZQCL, CKE_LOW and CKE_HIGH steps
+// end at once without an effect: DDR5 has no CKE pin, and its ZQ calibration is the ZQCal
+// command pair, which this release does not issue.
 // Latency: a step takes one fetch cycle plus its own time; its maintenance request is asked
 // for in the cycle after the fetch; done rises in the cycle after the last step.
 // Handshakes: o_mnt_req is a level until every rank of the step is acknowledged (i_mnt_ack,
@@ -14,6 +16,7 @@ module ard_dfi_seq_list
   import ard_pkg::*;
   import ard_safety_regs_pkg::*;
 #(
+  parameter bit          DDR5   = 1'b0,  // DDR5 protocol: no ZQCL and no CKE steps
   parameter int unsigned NR     = 4,   // ranks
   parameter int unsigned STEP_W = 4,   // step index width
   parameter int unsigned OP_W   = 13,  // stored INIT_STEP_OP bits
@@ -116,14 +119,15 @@ module ard_dfi_seq_list
   end
 
   assign o_mnt_req = (state_r == S_EXEC) && (rank_todo_r != '0) &&
-      ((op_r == INIT_OP_MRS) || (op_r == INIT_OP_RCW) || (op_r == INIT_OP_ZQCL));
+      ((op_r == INIT_OP_MRS) || (op_r == INIT_OP_RCW) || ((op_r == INIT_OP_ZQCL) && !DDR5));
 
   // Step completion
   always_comb begin
     step_end = 1'b0;
     if (state_r == S_EXEC) begin
       unique case (op_r)
-        INIT_OP_MRS, INIT_OP_RCW, INIT_OP_ZQCL: step_end = (rank_todo_r == '0);
+        INIT_OP_MRS, INIT_OP_RCW: step_end = (rank_todo_r == '0);
+        INIT_OP_ZQCL: step_end = DDR5 || (rank_todo_r == '0);
         INIT_OP_WAIT: begin
           step_end = i_skip || restart_r || (op_nck_r ? (wait_r <= WAIT_W'(4)) : (wait_r <= 1));
         end
@@ -221,8 +225,8 @@ module ard_dfi_seq_list
           cke_nxt     = '0;
         end
         INIT_OP_RESET_HIGH: reset_n_nxt = 1'b1;
-        INIT_OP_CKE_LOW:    cke_nxt = cke_r & ~fetch_mask;
-        INIT_OP_CKE_HIGH:   cke_nxt = cke_r | fetch_mask;
+        INIT_OP_CKE_LOW:    cke_nxt = DDR5 ? cke_r : (cke_r & ~fetch_mask);
+        INIT_OP_CKE_HIGH:   cke_nxt = DDR5 ? cke_r : (cke_r | fetch_mask);
         default:            ;
       endcase
     end

@@ -7,6 +7,10 @@
 // the MRS is acknowledged, then mrs_ack. A software MRS to MR3 with A2 = 1 (MPR mode) is
 // refused: no command, mrs_refused instead of mrs_busy (MPR_CMD is the MPR read; nothing else
 // holds queue issue, refresh and the recovery for a rank in MPR mode).
+// At DDR5 (CFG.PROTO) a rank command names bank 0 of its rank (rank_gb) and every mode-register
+// command is an MRS that the DDR5 command stage sends as MRW: row[7:0] OP, row[15:8] MRA,
+// row[16] CW, taken from the list's argument or MRS_CMD[16:0] (an RCW step sets CW); the MR
+// field of a DDR4 MRS has no meaning there, and no MRS is refused as an MPR entry.
 // Latency: a request is asked for in the cycle after its engine raises it and is held until
 // the ack; the next one can start in the cycle after that.
 // Handshakes: maintenance valid/ack (valid and command held until ack, valid low in the cycle
@@ -15,6 +19,7 @@ module ard_dfi_seq_mnt
   import ard_pkg::*;
   import ard_safety_regs_pkg::*;
 #(
+  parameter cfg_t        CFG   = CFG_SERVER_RDIMM,
   parameter int unsigned NR    = 4,  // ranks
   parameter int unsigned MRS_W = 26  // stored MRS_CMD bits
 ) (
@@ -59,6 +64,25 @@ module ard_dfi_seq_mnt
   localparam logic [2:0] MR_RCW = 3'd7;  // RDIMM control words are written as MRS to MR7
   localparam logic [2:0] MR_MPR = 3'd3;  // MR3 holds the MPR mode
   localparam int unsigned MR3_MPR_BIT = 2;  // MR3 A2: MPR mode
+  localparam bit DDR5 = (CFG.PROTO == PROTO_DDR5);
+  localparam int unsigned D5_MRW_W = 17;  // row[16:0] of a DDR5 MRW: CW, MRA, OP
+  localparam int unsigned D5_CW_BIT = 16;  // row[16]: the MRW writes an RCD control word
+
+  if (NR != CFG.NUM_RANKS) begin : g_par_check
+    $error("ard_dfi_seq_mnt: NR must be the ranks of CFG");
+  end
+
+  // Bank fields of a rank command at DDR4 (rank, bank group and bank of an MRS) and DDR5
+  // (bank 0 of the rank: the global bank index across the three fields).
+  function automatic row_cmd_t rank_cmd(input row_cmd_t c_in, input logic [RANK_W-1:0] r);
+    row_cmd_t c;
+    c = c_in;
+    c.rank = r;
+    if (DDR5) begin
+      {c.rank, c.bg, c.ba} = rank_gb(CFG, r);
+    end
+    return c;
+  endfunction
 
   // The request is registered in o_mnt_*: a new one starts in the cycle after an ack. Its
   // owner is recorded when it starts, so the ack goes to the engine that asked.
@@ -122,7 +146,8 @@ module ard_dfi_seq_mnt
       mrs_busy_r;
 
   // DDR4 SDRAM standard, "Multi Purpose Register": MR3 A2 = 1 enters MPR mode.
-  assign mrs_mpr_entry = (i_mrs_cmd[MRS_CMD_MR_LSB+:3] == MR_MPR) && i_mrs_cmd[MR3_MPR_BIT];
+  assign mrs_mpr_entry = !DDR5 && (i_mrs_cmd[MRS_CMD_MR_LSB+:3] == MR_MPR) &&
+      i_mrs_cmd[MR3_MPR_BIT];
 
   assign o_list_ack   = i_mnt_ack && (own_r == OWN_LIST);
   assign mnt_ack_prea = i_mnt_ack && (own_r == OWN_PREA);
@@ -166,6 +191,17 @@ module ard_dfi_seq_mnt
       mnt_cmd_nxt.bg   = {1'b0, mr[2]};
       mnt_cmd_nxt.ba   = mr[1:0];
       mnt_cmd_nxt.row  = (mr == MR_RCW) ? ROW_W'(i_mrs_cmd[12:0]) : ROW_W'(i_mrs_cmd[17:0]);
+    end
+    // DDR5: the rank command's bank fields and the MRW fields of the row.
+    if (DDR5) begin
+      mnt_cmd_nxt = rank_cmd(mnt_cmd_nxt, mnt_cmd_nxt.rank);
+      if (i_list_req && (i_list_op == INIT_OP_RCW)) begin
+        mnt_cmd_nxt.row = ROW_W'({1'b1, i_list_arg[D5_CW_BIT-1:0]});
+      end else if (i_list_req) begin
+        mnt_cmd_nxt.row = ROW_W'(i_list_arg[D5_MRW_W-1:0]);
+      end else if (!mnt_prea && !mnt_mpr) begin
+        mnt_cmd_nxt.row = ROW_W'(i_mrs_cmd[D5_MRW_W-1:0]);
+      end
     end
     // Held until the ack; low in the cycle after it; a new request from an idle port.
     if (mnt_valid_r) begin

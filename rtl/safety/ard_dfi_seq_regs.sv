@@ -15,7 +15,8 @@ module ard_dfi_seq_regs
   parameter int unsigned STEP_W = 4,   // step index width
   parameter int unsigned OP_W   = 13,  // stored INIT_STEP_OP bits
   parameter int unsigned ARG_W  = 24,  // stored INIT_STEP_ARG bits
-  parameter int unsigned MRS_W  = 26   // stored MRS_CMD / MPR_CMD bits
+  parameter int unsigned MRS_W  = 26,  // stored MRS_CMD bits (30 with a channel mask)
+  parameter int unsigned MPR_W  = 26   // stored MPR_CMD bits
 ) (
   input  logic                             i_clk,
   input  logic                             i_rst_n,
@@ -33,7 +34,7 @@ module ard_dfi_seq_regs
   output logic [INIT_STEPS-1:0][OP_W-1:0]  o_step_op,
   output logic [INIT_STEPS-1:0][ARG_W-1:0] o_step_arg,
   output logic [MRS_W-1:0]                 o_mrs_cmd,       // MRS_CMD
-  output logic [MRS_W-1:0]                 o_mpr_cmd,       // MPR_CMD
+  output logic [MPR_W-1:0]                 o_mpr_cmd,       // MPR_CMD
   output logic [4:0]                       o_upd_ctrl,      // UPD_CTRL
   output logic [31:0]                      o_ctrlupd_intv,  // CTRLUPD_INTERVAL
   // INIT_CTRL command pulses
@@ -49,7 +50,7 @@ module ard_dfi_seq_regs
   logic [INIT_STEPS-1:0][OP_W-1:0]  step_op_r;
   logic [INIT_STEPS-1:0][ARG_W-1:0] step_arg_r;
   logic [MRS_W-1:0]                 mrs_cmd_r;
-  logic [MRS_W-1:0]                 mpr_cmd_r;
+  logic [MPR_W-1:0]                 mpr_cmd_r;
   logic [4:0]                       upd_ctrl_r;
   logic [31:0]                      ctrlupd_intv_r;
   logic                             ctrl_wr;
@@ -92,7 +93,7 @@ module ard_dfi_seq_regs
         step_arg_r[s] <= ARG_W'(init_step_reset(REG_INIT_STEP_BASE + reg_addr_t'(8 * s + 4)));
       end
       mrs_cmd_r      <= MRS_W'(safety_reg_reset(REG_MRS_CMD));
-      mpr_cmd_r      <= MRS_W'(safety_reg_reset(REG_MPR_CMD));
+      mpr_cmd_r      <= MPR_W'(safety_reg_reset(REG_MPR_CMD));
       upd_ctrl_r     <= 5'(safety_reg_reset(REG_UPD_CTRL));
       ctrlupd_intv_r <= safety_reg_reset(REG_CTRLUPD_INTERVAL);
     end else if (i_reg_wr_valid) begin
@@ -108,7 +109,7 @@ module ard_dfi_seq_regs
         mrs_cmd_r <= MRS_W'(merge(32'(mrs_cmd_r), i_reg_wr_data, i_reg_wr_strb));
       end
       if (i_reg_wr_addr == REG_MPR_CMD) begin
-        mpr_cmd_r <= MRS_W'(merge(32'(mpr_cmd_r), i_reg_wr_data, i_reg_wr_strb));
+        mpr_cmd_r <= MPR_W'(merge(32'(mpr_cmd_r), i_reg_wr_data, i_reg_wr_strb));
       end
       if (i_reg_wr_addr == REG_UPD_CTRL) begin
         upd_ctrl_r <= 5'(merge(32'(upd_ctrl_r), i_reg_wr_data, i_reg_wr_strb));

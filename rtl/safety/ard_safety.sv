@@ -8,7 +8,9 @@
 // fires or a self-test is written. With FAULT_CTRL.halt set, a fatal status holds queue issue.
 // The first port watchdog report since its status bit was cleared is kept in WDOG_PORT_INFO.
 // The fail-safe state after a fatal fault (stop, drain, SLVERR answers, soft reset, release)
-// is ard_safety_failsafe's.
+// is ard_safety_failsafe's. With more than one channel (CFG.NUM_CH) the update timeouts run on
+// each channel's handshake and the refresh-overdue and forward-progress watchdogs watch each
+// channel's commands (ard_safety_tmo); their events are ORed into one fault source each.
 // Latency: source pulse to status and outputs 2 cycles (input register, status register);
 // outputs are registered.
 // Handshakes: register write stream and read multiplexer; fault sources are pulses.
@@ -36,19 +38,20 @@ module ard_safety
   output reg_data_t                               o_reg_rdata,
   // Fault sources (pulses), including the supervisor's own events below
   input  fault_src_t                              i_fault_src,
-  // DFI handshake pins
+  // DFI handshake pins (initialization: one; updates: one per channel)
   input  logic                                    i_dfi_init_start,
   input  logic                                    i_dfi_init_complete,
-  input  logic                                    i_dfi_ctrlupd_req,
-  input  logic                                    i_dfi_ctrlupd_ack,
-  input  logic                                    i_dfi_phyupd_req,
-  input  logic [1:0]                              i_dfi_phyupd_type,
-  input  logic                                    i_dfi_phyupd_ack,
-  // Command stream and queue state
-  input  row_cmd_t                                i_row_cmd,
-  input  logic                                    i_col_valid,
-  input  logic                                    i_queued,
-  input  logic                                    i_seq_hold,
+  input  logic [CFG.NUM_CH-1:0]                   i_dfi_ctrlupd_req,
+  input  logic [CFG.NUM_CH-1:0]                   i_dfi_ctrlupd_ack,
+  input  logic [CFG.NUM_CH-1:0]                   i_dfi_phyupd_req,
+  input  logic [CFG.NUM_CH-1:0][1:0]              i_dfi_phyupd_type,
+  input  logic [CFG.NUM_CH-1:0]                   i_dfi_phyupd_ack,
+  // Command streams and queue state of each channel
+  input  row_cmd_t [CFG.NUM_CH-1:0]               i_row_cmd,
+  input  logic [CFG.NUM_CH-1:0]                   i_col_valid,
+  input  logic                                    i_queued,      // any channel, or a port busy
+  input  logic [CFG.NUM_CH-1:0]                   i_ch_queued,   // a request queued in channel
+  input  logic [CFG.NUM_CH-1:0]                   i_seq_hold,    // the sequencer holds issue
   input  logic                                    i_init_done,
   // Port watchdogs
   output logic                                    o_port_tick,
@@ -224,8 +227,9 @@ module ard_safety
     .i_row_cmd           (i_row_cmd),
     .i_col_valid         (i_col_valid),
     .i_queued            (i_queued),
+    .i_ch_queued         (i_ch_queued),
     // Issue held on purpose by the fail-safe is not a lack of forward progress.
-    .i_seq_hold          (i_seq_hold || o_fs_stop),
+    .i_seq_hold          (i_seq_hold | {CFG.NUM_CH{o_fs_stop}}),
     .i_init_done         (i_init_done),
     .o_tmo_init          (o_tmo_init),
     .o_tmo_ctrlupd       (o_tmo_ctrlupd),

@@ -23,7 +23,8 @@ package ard_safety_regs_pkg;
   // Initialization list and software mode-register access (ard_dfi_seq)
   localparam reg_addr_t REG_INIT_CTRL = 12'hA00;  // WO  [0] start the list, [1] issue MRS_CMD
   localparam reg_addr_t REG_INIT_STATUS = 12'hA04;  // RO  see INIT_ST_*
-  localparam reg_addr_t REG_MRS_CMD = 12'hA08;  // RW  [17:0] op code, [20:18] MR, [25:24] rank
+  localparam reg_addr_t REG_MRS_CMD = 12'hA08;  // RW  [17:0] op code, [20:18] MR, [25:24] rank,
+                                                // [29:28] channel mask (two channels)
   localparam reg_addr_t REG_UPD_CTRL = 12'hA0C;  // RW  see UPD_CTRL_*
   // Handshake timeouts in controller cycles, 0 = no check (ard_safety)
   localparam reg_addr_t REG_TMO_INIT = 12'hA10;  // dfi_init_start to dfi_init_complete
@@ -74,6 +75,7 @@ package ard_safety_regs_pkg;
   localparam int unsigned INIT_ST_MPR_DONE_BIT = 14;  // MPR read done, MPR_DATA valid
   localparam int unsigned INIT_ST_MRS_REFUSED_BIT = 15;  // software MRS to MR3 with A2 refused
   localparam int unsigned INIT_ST_CKE_LSB = 16;  // [19:16] CKE level per rank
+  localparam int unsigned INIT_ST_MPR_REFUSED_BIT = 20;  // MPR read refused (server-ddr5)
   // UPD_CTRL fields
   localparam int unsigned UPD_CTRL_PREA_LSB = 0;  // [3:0] per PHY update type: close banks first
   localparam int unsigned UPD_CTRL_SRX_BIT = 4;  // controller update after self-refresh exit
@@ -81,6 +83,8 @@ package ard_safety_regs_pkg;
   // MRS_CMD fields (mode register 7 is the RDIMM register control word)
   localparam int unsigned MRS_CMD_MR_LSB = 18;
   localparam int unsigned MRS_CMD_RANK_LSB = 24;
+  // [29:28] channel mask with two channels (0: every channel); not stored with one channel.
+  localparam int unsigned MRS_CMD_CH_LSB = 28;
 
   // MPR_DATA fields: [7:0] the MPR value on DQ0 (bit 7 = UI0), as the serial format returns it
   localparam int unsigned MPR_DATA_DIFF_BIT = 8;  // a pin's UIs differ from DQ0's

@@ -8,7 +8,13 @@
 // generates the port watchdogs' age step every WDOG_PORT / 8 cycles. Each timeout pulses once
 // when its count reaches its limit; a limit of 0 disables it. Limits use bits [23:0]. A fall
 // of dfi_init_complete while dfi_init_start is low (the PHY lost its initialization) pulses
-// tmo_init at once, whatever TMO_INIT holds.
+// tmo_init at once, whatever TMO_INIT holds. Channels (CFG.NUM_CH): the update timeouts run
+// per channel on its own handshake; the refresh watchdog per rank of every channel, on that
+// channel's row commands (the rank of a DDR5 command is gb_rank of its bank fields); the
+// forward-progress watchdog over all channels (no command on any channel while a request is
+// queued or a port is busy and no channel is held) and, with more than one channel, per
+// channel (no command on a channel while it has a queued request and is not held). Each
+// event output is the OR over its channels.
 // Latency: inputs are registered; a pulse follows the count by one cycle (a loss of
 // dfi_init_complete: 3 cycles after the pin falls).
 // Handshakes: none (pulses to the fault collector).
@@ -33,19 +39,20 @@ module ard_safety_tmo
   // DFI handshake pins
   input  logic                     i_dfi_init_start,
   input  logic                     i_dfi_init_complete,
-  input  logic                     i_dfi_ctrlupd_req,
-  input  logic                     i_dfi_ctrlupd_ack,
-  input  logic                     i_dfi_phyupd_req,
-  input  logic [1:0]               i_dfi_phyupd_type,
-  input  logic                     i_dfi_phyupd_ack,
-  // Command stream and queue state
+  input  logic [CFG.NUM_CH-1:0]    i_dfi_ctrlupd_req,
+  input  logic [CFG.NUM_CH-1:0]    i_dfi_ctrlupd_ack,
+  input  logic [CFG.NUM_CH-1:0]    i_dfi_phyupd_req,
+  input  logic [CFG.NUM_CH-1:0][1:0] i_dfi_phyupd_type,
+  input  logic [CFG.NUM_CH-1:0]    i_dfi_phyupd_ack,
+  // Command streams and queue state of each channel
   // verilator lint_off UNUSEDSIGNAL
-  // (only the command, its rank and valid are watched)
-  input  row_cmd_t                 i_row_cmd,
+  // (only the command, its bank fields and valid are watched)
+  input  row_cmd_t [CFG.NUM_CH-1:0] i_row_cmd,
   // verilator lint_on UNUSEDSIGNAL
-  input  logic                     i_col_valid,
-  input  logic                     i_queued,          // a request is pending in a queue
-  input  logic                     i_seq_hold,        // the sequencer holds issue
+  input  logic [CFG.NUM_CH-1:0]    i_col_valid,
+  input  logic                     i_queued,          // a request is queued or a port is busy
+  input  logic [CFG.NUM_CH-1:0]    i_ch_queued,       // a request is pending in the channel
+  input  logic [CFG.NUM_CH-1:0]    i_seq_hold,        // issue of the channel is held
   input  logic                     i_init_done,
   // Events
   output logic                     o_tmo_init,
@@ -61,32 +68,37 @@ module ard_safety_tmo
   end
 
   localparam int unsigned NR = CFG.NUM_RANKS;
+  localparam int unsigned NCH = CFG.NUM_CH;
   localparam int unsigned CNT_W = 25;  // one bit more than a limit: never saturates at it
   localparam int unsigned REF_W = 26;  // 2.25 x tREFI plus a 24-bit margin
   localparam int unsigned TICK_W = 21;  // WDOG_PORT / 8
-  localparam int unsigned NUM_TMO = 5;
+  // Counters: the initialization, the forward progress over all channels, then per channel
+  // the controller-update, PHY-update response and PHY-update hold timeouts, then the forward
+  // progress of each channel (its limit is 0, off, with one channel: the watchdog over all
+  // channels is that channel's).
+  localparam int unsigned NUM_TMO = 2 + 4 * NCH;
   localparam int unsigned T_INIT = 0;
-  localparam int unsigned T_CTRLUPD = 1;
-  localparam int unsigned T_PHY_RESP = 2;
-  localparam int unsigned T_PHY_HOLD = 3;
-  localparam int unsigned T_PROGRESS = 4;
+  localparam int unsigned T_PROGRESS = 1;
+  localparam int unsigned T_CH_BASE = 2;  // + 3c: controller update, PHY response, PHY hold
+  localparam int unsigned T_PROG_CH_BASE = 2 + 3 * NCH;  // + c: progress of channel c
 
   // Registered inputs
-  logic       init_start_r;
-  logic       init_cpl_r;
-  logic       init_cpl_d_r;
-  logic       init_lost_r;
-  logic       ctrlupd_req_r;
-  logic       ctrlupd_ack_r;
-  logic       phyupd_req_r;
-  logic [1:0] phyupd_type_r;
-  logic       phyupd_ack_r;
-  logic       row_valid_r;
-  cmd_e       row_op_r;
-  logic [RANK_W-1:0] row_rank_r;
-  logic       col_r;
-  logic       queued_r;
-  logic       hold_r;
+  logic                       init_start_r;
+  logic                       init_cpl_r;
+  logic                       init_cpl_d_r;
+  logic                       init_lost_r;
+  logic [NCH-1:0]             ctrlupd_req_r;
+  logic [NCH-1:0]             ctrlupd_ack_r;
+  logic [NCH-1:0]             phyupd_req_r;
+  logic [NCH-1:0][1:0]        phyupd_type_r;
+  logic [NCH-1:0]             phyupd_ack_r;
+  logic [NCH-1:0]             row_valid_r;
+  cmd_e [NCH-1:0]             row_op_r;
+  logic [NCH-1:0][RANK_W-1:0] row_rank_r;
+  logic [NCH-1:0]             col_r;
+  logic                       queued_r;
+  logic [NCH-1:0]             ch_queued_r;
+  logic [NCH-1:0]             hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -94,17 +106,18 @@ module ard_safety_tmo
       init_cpl_r    <= 1'b0;
       init_cpl_d_r  <= 1'b0;
       init_lost_r   <= 1'b0;
-      ctrlupd_req_r <= 1'b0;
-      ctrlupd_ack_r <= 1'b0;
-      phyupd_req_r  <= 1'b0;
+      ctrlupd_req_r <= '0;
+      ctrlupd_ack_r <= '0;
+      phyupd_req_r  <= '0;
       phyupd_type_r <= '0;
-      phyupd_ack_r  <= 1'b0;
-      row_valid_r   <= 1'b0;
-      row_op_r      <= CMD_NOP;
+      phyupd_ack_r  <= '0;
+      row_valid_r   <= '0;
+      row_op_r      <= {NCH{CMD_NOP}};
       row_rank_r    <= '0;
-      col_r         <= 1'b0;
+      col_r         <= '0;
       queued_r      <= 1'b0;
-      hold_r        <= 1'b1;
+      ch_queued_r   <= '0;
+      hold_r        <= '1;
     end else begin
       init_start_r  <= i_dfi_init_start;
       init_cpl_r    <= i_dfi_init_complete;
@@ -117,34 +130,50 @@ module ard_safety_tmo
       phyupd_req_r  <= i_dfi_phyupd_req;
       phyupd_type_r <= i_dfi_phyupd_type;
       phyupd_ack_r  <= i_dfi_phyupd_ack;
-      row_valid_r   <= i_row_cmd.valid;
-      row_op_r      <= i_row_cmd.cmd;
-      row_rank_r    <= i_row_cmd.rank;
       col_r         <= i_col_valid;
       queued_r      <= i_queued;
+      ch_queued_r   <= i_ch_queued;
       hold_r        <= i_seq_hold;
+      for (int c = 0; c < NCH; c++) begin
+        row_valid_r[c] <= i_row_cmd[c].valid;
+        row_op_r[c]    <= i_row_cmd[c].cmd;
+        // A rank command names bank 0 of its rank at DDR5: the rank of the bank fields.
+        row_rank_r[c]  <= gb_rank(CFG, {i_row_cmd[c].rank, i_row_cmd[c].bg, i_row_cmd[c].ba});
+      end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Handshake timeouts and the forward-progress watchdog: count while the condition holds
+  // Handshake timeouts and the forward-progress watchdogs: count while the condition holds
   // ---------------------------------------------------------------------------------------------
   logic [NUM_TMO-1:0]             cond;
   logic [NUM_TMO-1:0][23:0]       limit;
   logic [NUM_TMO-1:0][CNT_W-1:0]  cnt_r;
   logic [NUM_TMO-1:0]             fire_r;
+  logic                           any_cmd;  // a command on any channel
+
+  assign any_cmd = (row_valid_r != '0) || (col_r != '0);
 
   always_comb begin
-    cond[T_INIT]       = init_start_r && !init_cpl_r;
-    cond[T_CTRLUPD]    = ctrlupd_req_r && !ctrlupd_ack_r;
-    cond[T_PHY_RESP]   = phyupd_req_r && !phyupd_ack_r;
-    cond[T_PHY_HOLD]   = phyupd_req_r && phyupd_ack_r;
-    cond[T_PROGRESS]   = i_init_done && queued_r && !hold_r && !row_valid_r && !col_r;
-    limit[T_INIT]      = i_tmo_init;
-    limit[T_CTRLUPD]   = i_tmo_ctrlupd;
-    limit[T_PHY_RESP]  = i_tmo_phyupd_resp;
-    limit[T_PHY_HOLD]  = i_tmo_phyupd[phyupd_type_r];
-    limit[T_PROGRESS]  = i_wdog_progress;
+    cond              = '0;
+    limit             = '0;
+    cond[T_INIT]      = init_start_r && !init_cpl_r;
+    limit[T_INIT]     = i_tmo_init;
+    cond[T_PROGRESS]  = i_init_done && queued_r && (hold_r == '0) && !any_cmd;
+    limit[T_PROGRESS] = i_wdog_progress;
+    for (int c = 0; c < NCH; c++) begin
+      cond[T_CH_BASE+3*c]    = ctrlupd_req_r[c] && !ctrlupd_ack_r[c];
+      cond[T_CH_BASE+3*c+1]  = phyupd_req_r[c] && !phyupd_ack_r[c];
+      cond[T_CH_BASE+3*c+2]  = phyupd_req_r[c] && phyupd_ack_r[c];
+      limit[T_CH_BASE+3*c]   = i_tmo_ctrlupd;
+      limit[T_CH_BASE+3*c+1] = i_tmo_phyupd_resp;
+      limit[T_CH_BASE+3*c+2] = i_tmo_phyupd[phyupd_type_r[c]];
+    end
+    for (int c = 0; c < NCH; c++) begin
+      cond[T_PROG_CH_BASE+c]  = i_init_done && ch_queued_r[c] && !hold_r[c] &&
+          !row_valid_r[c] && !col_r[c];
+      limit[T_PROG_CH_BASE+c] = (NCH > 1) ? i_wdog_progress : '0;
+    end
   end
 
   for (genvar t = 0; t < NUM_TMO; t++) begin : g_tmo
@@ -163,20 +192,30 @@ module ard_safety_tmo
     end
   end
 
-  assign o_tmo_init      = fire_r[T_INIT] || init_lost_r;
-  assign o_tmo_ctrlupd   = fire_r[T_CTRLUPD];
-  assign o_tmo_phyupd    = fire_r[T_PHY_RESP] || fire_r[T_PHY_HOLD];
-  assign o_wdog_progress = fire_r[T_PROGRESS];
+  always_comb begin
+    o_tmo_ctrlupd   = 1'b0;
+    o_tmo_phyupd    = 1'b0;
+    o_wdog_progress = fire_r[T_PROGRESS];
+    for (int c = 0; c < NCH; c++) begin
+      o_tmo_ctrlupd = o_tmo_ctrlupd || fire_r[T_CH_BASE+3*c];
+      o_tmo_phyupd  = o_tmo_phyupd || fire_r[T_CH_BASE+3*c+1] || fire_r[T_CH_BASE+3*c+2];
+    end
+    for (int c = 0; c < NCH; c++) begin
+      o_wdog_progress = o_wdog_progress || fire_r[T_PROG_CH_BASE+c];
+    end
+  end
+
+  assign o_tmo_init = fire_r[T_INIT] || init_lost_r;
 
   // ---------------------------------------------------------------------------------------------
-  // Refresh-overdue watchdog per rank, on the scheduler's row commands
+  // Refresh-overdue watchdog per rank of each channel, on the channel's row commands
   // ---------------------------------------------------------------------------------------------
   // Limit in cycles: 9 x tREFI nCK / 4 = 2.25 x tREFI, plus the margin (two register stages).
-  logic [REF_W-1:0] refi_x225_r;
-  logic [REF_W-1:0] ref_limit_r;
-  logic [NR-1:0]    in_sr_r;
-  logic [NR-1:0][REF_W-1:0] ref_cnt_r;
-  logic [NR-1:0]    ref_fire_r;
+  logic [REF_W-1:0]                  refi_x225_r;
+  logic [REF_W-1:0]                  ref_limit_r;
+  logic [NCH-1:0][NR-1:0]            in_sr_r;
+  logic [NCH-1:0][NR-1:0][REF_W-1:0] ref_cnt_r;
+  logic [NCH-1:0][NR-1:0]            ref_fire_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,32 +227,35 @@ module ard_safety_tmo
     end
   end
 
-  for (genvar r = 0; r < NR; r++) begin : g_ref
-    logic is_rank;
-    logic ref_seen;
-    logic watch;
-    assign is_rank  = row_valid_r && (row_rank_r == RANK_W'(r));
-    assign ref_seen = is_rank && (row_op_r == CMD_REF);
-    // Refresh disabled by REF_CTRL.ref_en does not stop the watchdog: the rank loses its data
-    // whatever the reason; software that disables refresh on purpose writes WDOG_REFRESH = 0.
-    assign watch    = i_init_done && i_rank_en[r] && (i_wdog_refresh != '0) && !in_sr_r[r];
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        in_sr_r[r]    <= 1'b0;
-        ref_cnt_r[r]  <= '0;
-        ref_fire_r[r] <= 1'b0;
-      end else begin
-        if (is_rank && (row_op_r == CMD_SRE)) begin
-          in_sr_r[r] <= 1'b1;
-        end else if (is_rank && (row_op_r == CMD_SRX)) begin
-          in_sr_r[r] <= 1'b0;
+  for (genvar c = 0; c < NCH; c++) begin : g_ch
+    for (genvar r = 0; r < NR; r++) begin : g_ref
+      logic is_rank;
+      logic ref_seen;
+      logic watch;
+      assign is_rank  = row_valid_r[c] && (row_rank_r[c] == RANK_W'(r));
+      assign ref_seen = is_rank && (row_op_r[c] == CMD_REF);
+      // Refresh disabled by REF_CTRL.ref_en does not stop the watchdog: the rank loses its
+      // data whatever the reason; software that disables refresh on purpose writes
+      // WDOG_REFRESH = 0.
+      assign watch    = i_init_done && i_rank_en[r] && (i_wdog_refresh != '0) && !in_sr_r[c][r];
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          in_sr_r[c][r]    <= 1'b0;
+          ref_cnt_r[c][r]  <= '0;
+          ref_fire_r[c][r] <= 1'b0;
+        end else begin
+          if (is_rank && (row_op_r[c] == CMD_SRE)) begin
+            in_sr_r[c][r] <= 1'b1;
+          end else if (is_rank && (row_op_r[c] == CMD_SRX)) begin
+            in_sr_r[c][r] <= 1'b0;
+          end
+          if (!watch || ref_seen) begin
+            ref_cnt_r[c][r] <= '0;
+          end else if (ref_cnt_r[c][r] != '1) begin
+            ref_cnt_r[c][r] <= ref_cnt_r[c][r] + 1'b1;
+          end
+          ref_fire_r[c][r] <= watch && !ref_seen && (ref_cnt_r[c][r] == ref_limit_r);
         end
-        if (!watch || ref_seen) begin
-          ref_cnt_r[r] <= '0;
-        end else if (ref_cnt_r[r] != '1) begin
-          ref_cnt_r[r] <= ref_cnt_r[r] + 1'b1;
-        end
-        ref_fire_r[r] <= watch && !ref_seen && (ref_cnt_r[r] == ref_limit_r);
       end
     end
   end

@@ -9,12 +9,18 @@
 // One error is recorded per cycle, in the order: decoder report, device mark, refused mark,
 // write-buffer double, encoder parity, port parity, monitor, CA alert, CRC alert, read valid,
 // write-buffer single; the others of the cycle count as overflow (their status bits are set).
+// Channels (CFG.NUM_CH, the subchannels of server-ddr5): one decoder report and one set of
+// error pulses per channel, and one ard_errlog_dev (counters, marks, margin policy) per
+// channel, whose marks go to that channel's decoders. A record names its channel (the
+// channel's report first, channel 0 before channel 1; a pulse class names its lowest channel).
+// The device registers reach the channel of i_ureg_ch (CTRL.UNIT_CH); the log is shared.
 // Latency: inputs registered (cycle 1), record and status written in cycle 2, IRQ_ELOG in 3.
 // Handshakes: none; every input is a pulse and is taken in any cycle (never backpressured).
 module ard_errlog
   import ard_pkg::*;
   import ard_csr_pkg::*;
   import ard_scrub_regs_pkg::*;
+  import ard_regs_map_pkg::UNIT_CH_W;
 #(
   parameter cfg_t CFG = CFG_SERVER_RDIMM
 ) (
@@ -27,20 +33,21 @@ module ard_errlog
   input  reg_data_t                i_reg_wr_data,
   input  reg_strb_t                i_reg_wr_strb,
   input  reg_addr_t                i_ureg_addr,
+  input  logic [UNIT_CH_W-1:0]     i_ureg_ch,        // channel of the device registers
   output reg_data_t                o_reg_rdata,
-  // Decoder report, one per decoded line
-  input  dec_report_t              i_dec_report,
-  // Error pulses of the other units
-  input  logic                     i_wbuf_ce,
-  input  logic                     i_wbuf_ue,
-  input  logic                     i_enc_par_err,
+  // Decoder report of each channel, one per decoded line
+  input  dec_report_t [CFG.NUM_CH-1:0] i_dec_report,
+  // Error pulses of the other units (per channel, the ports' shared)
+  input  logic [CFG.NUM_CH-1:0]    i_wbuf_ce,
+  input  logic [CFG.NUM_CH-1:0]    i_wbuf_ue,
+  input  logic [CFG.NUM_CH-1:0]    i_enc_par_err,
   input  logic [CFG.NUM_PORTS-1:0] i_port_par_err,
-  input  logic                     i_rd_valid_err,
-  input  logic                     i_ca_alert,
-  input  logic                     i_crc_alert,
-  input  logic                     i_cim_viol,
-  // Device marks to the decoder, mark event to the fault collector
-  output dev_mark_t                o_dev_mark,
+  input  logic [CFG.NUM_CH-1:0]    i_rd_valid_err,
+  input  logic [CFG.NUM_CH-1:0]    i_ca_alert,
+  input  logic [CFG.NUM_CH-1:0]    i_crc_alert,
+  input  logic [CFG.NUM_CH-1:0]    i_cim_viol,
+  // Device marks to each channel's decoders, mark event to the fault collector
+  output dev_mark_t [CFG.NUM_CH-1:0] o_dev_mark,
   output logic                     o_fault_dev_mark,
   output logic                     o_fault_degraded,   // a no-margin mark came into force
   // Interrupt pulses
@@ -51,6 +58,8 @@ module ard_errlog
 );
 
   localparam int unsigned NP = CFG.NUM_PORTS;
+  localparam int unsigned NCH = CFG.NUM_CH;
+  localparam int unsigned CH_W = (NCH > 1) ? $clog2(NCH) : 1;
   localparam int unsigned NC = NUM_LOG_CLASS;
   localparam int unsigned POS_W = MAX_CODE_LEN;
 
@@ -59,6 +68,7 @@ module ard_errlog
   end
 
   typedef struct packed {
+    logic [CH_W-1:0]                     ch;
     log_class_e                          cls;
     log_src_e                            src;
     logic [1:0]                          port;
@@ -113,32 +123,36 @@ module ard_errlog
   // Input registers (cycle 1)
   // ---------------------------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  // (valid and err_num of the registered report are not recorded)
-  dec_report_t       rep_r;
+  // (valid and err_num of the registered reports are not recorded)
+  dec_report_t [NCH-1:0]          rep_r;
   // verilator lint_on UNUSEDSIGNAL
-  logic              rep_vld_r;
-  logic [NC-1:0]     ev_r;          // error pulses by class (decoder classes excluded)
-  logic [CFG.PORT_W-1:0] par_port_r;
-  logic [NC-1:0]     ev_nxt;
-  logic [CFG.PORT_W-1:0] par_port_nxt;
-  logic              mark_valid;
-  logic              mark_refused;
-  logic              degraded;
-  logic [DEV_IDX_W-1:0] mark_dev;
+  logic [NCH-1:0]                 rep_vld_r;
+  logic [NCH-1:0][NC-1:0]         ev_ch_r;       // error pulses by channel and class
+  logic [NC-1:0]                  ev_r;          // error pulses by class (decoder classes excluded)
+  logic [CFG.PORT_W-1:0]          par_port_r;
+  logic [NCH-1:0][NC-1:0]         ev_ch_nxt;
+  logic [CFG.PORT_W-1:0]          par_port_nxt;
+  logic [NCH-1:0]                 mark_valid;
+  logic [NCH-1:0]                 mark_refused;
+  logic [NCH-1:0]                 degraded;
+  logic [NCH-1:0][DEV_IDX_W-1:0]  mark_dev;
 
+  // The ports' parity errors are shared: they count in channel 0's pulses.
   always_comb begin : p_ev_nxt
-    ev_nxt                = '0;
-    ev_nxt[LOG_WBUF_CE]   = i_wbuf_ce;
-    ev_nxt[LOG_WBUF_UE]   = i_wbuf_ue;
-    ev_nxt[LOG_ENC_PAR]   = i_enc_par_err;
-    ev_nxt[LOG_PORT_PAR]  = |i_port_par_err;
-    ev_nxt[LOG_CA_ALERT]  = i_ca_alert;
-    ev_nxt[LOG_CRC_ALERT] = i_crc_alert;
-    ev_nxt[LOG_CIM_VIOL]  = i_cim_viol;
-    ev_nxt[LOG_DEV_MARK]  = mark_valid;
-    ev_nxt[LOG_MARK_REFUSED] = mark_refused;
-    ev_nxt[LOG_RD_VALID]  = i_rd_valid_err;
-    par_port_nxt          = '0;
+    ev_ch_nxt = '0;
+    for (int c = 0; c < NCH; c++) begin
+      ev_ch_nxt[c][LOG_WBUF_CE]      = i_wbuf_ce[c];
+      ev_ch_nxt[c][LOG_WBUF_UE]      = i_wbuf_ue[c];
+      ev_ch_nxt[c][LOG_ENC_PAR]      = i_enc_par_err[c];
+      ev_ch_nxt[c][LOG_CA_ALERT]     = i_ca_alert[c];
+      ev_ch_nxt[c][LOG_CRC_ALERT]    = i_crc_alert[c];
+      ev_ch_nxt[c][LOG_CIM_VIOL]     = i_cim_viol[c];
+      ev_ch_nxt[c][LOG_DEV_MARK]     = mark_valid[c];
+      ev_ch_nxt[c][LOG_MARK_REFUSED] = mark_refused[c];
+      ev_ch_nxt[c][LOG_RD_VALID]     = i_rd_valid_err[c];
+    end
+    ev_ch_nxt[0][LOG_PORT_PAR] = |i_port_par_err;
+    par_port_nxt               = '0;
     for (int p = NP - 1; p >= 0; p--) begin
       if (i_port_par_err[p]) begin
         par_port_nxt = CFG.PORT_W'(p);
@@ -148,88 +162,139 @@ module ard_errlog
 
   always_ff @(posedge i_clk) begin : p_in_ctrl_regs
     if (!i_rst_n) begin
-      rep_vld_r <= 1'b0;
-      ev_r      <= '0;
+      rep_vld_r <= '0;
+      ev_ch_r   <= '0;
     end else begin
-      rep_vld_r <= i_dec_report.valid && (dec_class(i_dec_report.cls) != LOG_NONE);
-      ev_r      <= ev_nxt;
+      for (int c = 0; c < NCH; c++) begin
+        rep_vld_r[c] <= i_dec_report[c].valid && (dec_class(i_dec_report[c].cls) != LOG_NONE);
+      end
+      ev_ch_r <= ev_ch_nxt;
+    end
+  end
+
+  always_comb begin : p_ev_or
+    ev_r = '0;
+    for (int c = 0; c < NCH; c++) begin
+      ev_r = ev_r | ev_ch_r[c];
     end
   end
 
   always_ff @(posedge i_clk) begin : p_in_data_regs
-    if (i_dec_report.valid) begin
-      rep_r <= i_dec_report;
+    for (int c = 0; c < NCH; c++) begin
+      if (i_dec_report[c].valid) begin
+        rep_r[c] <= i_dec_report[c];
+      end
     end
-    if (ev_nxt[LOG_PORT_PAR]) begin
+    if (ev_ch_nxt[0][LOG_PORT_PAR]) begin
       par_port_r <= par_port_nxt;
     end
   end
 
-  logic [DEV_IDX_W-1:0] mark_dev_r;
+  logic [NCH-1:0][DEV_IDX_W-1:0] mark_dev_r;
   always_ff @(posedge i_clk) begin : p_mark_dev_reg
-    if (mark_valid || mark_refused) begin
-      mark_dev_r <= mark_dev;
+    for (int c = 0; c < NCH; c++) begin
+      if (mark_valid[c] || mark_refused[c]) begin
+        mark_dev_r[c] <= mark_dev[c];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Device CE counters and marks
+  // Device CE counters and marks, one set per channel
   // ---------------------------------------------------------------------------------------------
-  reg_data_t dev_rdata;
-  logic      ce_valid;
+  reg_data_t [NCH-1:0] dev_rdata_ch;
+  reg_data_t           dev_rdata;
 
-  assign ce_valid = rep_vld_r && (rep_r.cls == ERR_CE) && (int'(rep_r.err_dev) < CFG.NUM_DEV);
+  for (genvar c = 0; c < NCH; c++) begin : g_dev
+    logic ce_valid;
+    logic dev_wr_valid;
 
-  ard_errlog_dev #(
-    .CFG(CFG)
-  ) u_dev (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_ce_threshold (i_ce_threshold),
-    .i_ce_valid     (ce_valid),
-    .i_ce_rank      (rep_r.addr.rank),
-    .i_ce_dev       (rep_r.err_dev),
-    .i_reg_wr_valid (i_reg_wr_valid),
-    .i_reg_wr_addr  (i_reg_wr_addr),
-    .i_reg_wr_data  (i_reg_wr_data),
-    .i_reg_wr_strb  (i_reg_wr_strb),
-    .i_ureg_addr    (i_ureg_addr),
-    .o_reg_rdata    (dev_rdata),
-    .o_dev_mark     (o_dev_mark),
-    .o_mark_valid   (mark_valid),
-    .o_mark_refused (mark_refused),
-    .o_mark_dev     (mark_dev),
-    .o_degraded     (degraded)
-  );
+    assign ce_valid = rep_vld_r[c] && (rep_r[c].cls == ERR_CE) &&
+        (int'(rep_r[c].err_dev) < CFG.NUM_DEV);
+    assign dev_wr_valid = i_reg_wr_valid && (int'(i_ureg_ch) == c);
 
-  assign o_fault_dev_mark   = mark_valid;
-  assign o_irq_dev_mark     = mark_valid;
-  assign o_irq_mark_refused = mark_refused;
-  // Pulse on entry into the no-margin state (see doc/units/scrub.rst, "Margin policy").
-  assign o_fault_degraded   = degraded;
-  assign o_irq_degraded     = degraded;
+    ard_errlog_dev #(
+      .CFG(CFG)
+    ) u_dev (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ce_threshold (i_ce_threshold),
+      .i_ce_valid     (ce_valid),
+      .i_ce_rank      (gb_rank(CFG, gbank_of(rep_r[c].addr))),
+      .i_ce_dev       (rep_r[c].err_dev),
+      .i_reg_wr_valid (dev_wr_valid),
+      .i_reg_wr_addr  (i_reg_wr_addr),
+      .i_reg_wr_data  (i_reg_wr_data),
+      .i_reg_wr_strb  (i_reg_wr_strb),
+      .i_ureg_addr    (i_ureg_addr),
+      .o_reg_rdata    (dev_rdata_ch[c]),
+      .o_dev_mark     (o_dev_mark[c]),
+      .o_mark_valid   (mark_valid[c]),
+      .o_mark_refused (mark_refused[c]),
+      .o_mark_dev     (mark_dev[c]),
+      .o_degraded     (degraded[c])
+    );
+  end
+
+  always_comb begin : p_dev_rdata
+    dev_rdata = '0;
+    for (int c = 0; c < NCH; c++) begin
+      if (int'(i_ureg_ch) == c) begin
+        dev_rdata = dev_rdata_ch[c];
+      end
+    end
+  end
+
+  assign o_fault_dev_mark   = |mark_valid;
+  assign o_irq_dev_mark     = |mark_valid;
+  assign o_irq_mark_refused = |mark_refused;
+  // Pulse on entry into the no-margin state of a channel (see doc/units/scrub.rst, "Margin
+  // policy").
+  assign o_fault_degraded   = |degraded;
+  assign o_irq_degraded     = |degraded;
 
   // ---------------------------------------------------------------------------------------------
   // Record selection (cycle 2): the decoder report first, then the pulses by fixed priority
   // ---------------------------------------------------------------------------------------------
-  logic [NC-1:0] cls_now;     // classes present this cycle
-  log_class_e    pick;
-  logic          pick_vld;
-  logic [5:0]    n_now;       // errors present this cycle
-  rec_t          rec;
+  logic [NC-1:0]   cls_now;     // classes present this cycle
+  log_class_e      pick;
+  logic            pick_vld;
+  logic [5:0]      n_now;       // errors present this cycle
+  rec_t            rec;
+  logic            rep_pick;    // the record is a decoder report
+  logic [CH_W-1:0] rep_ch;      // its channel: the lowest with a report
+  logic [CH_W-1:0] ev_ch;       // channel of the picked pulse class: the lowest with it
+  // verilator lint_off UNUSEDSIGNAL
+  // (valid and err_num of the selected report are not recorded)
+  dec_report_t     rep_sel;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin : p_cls_now
     cls_now = ev_r;
-    if (rep_vld_r) begin
-      cls_now[dec_class(rep_r.cls)] = 1'b1;
+    n_now   = '0;
+    for (int c = 0; c < NCH; c++) begin
+      if (rep_vld_r[c]) begin
+        cls_now[dec_class(rep_r[c].cls)] = 1'b1;
+      end
+      n_now = n_now + 6'($countones(ev_ch_r[c])) + 6'(rep_vld_r[c]);
     end
-    n_now = 6'($countones(ev_r)) + 6'(rep_vld_r);
+  end
+
+  always_comb begin : p_rep_sel
+    rep_pick = |rep_vld_r;
+    rep_ch   = '0;
+    for (int c = NCH - 1; c >= 0; c--) begin
+      if (rep_vld_r[c]) begin
+        rep_ch = CH_W'(c);
+      end
+    end
+    rep_sel = rep_r[rep_ch];
   end
 
   always_comb begin : p_pick
     pick = LOG_NONE;
-    if (rep_vld_r) begin
-      pick = dec_class(rep_r.cls);
+    if (rep_pick) begin
+      pick = dec_class(rep_sel.cls);
     end else if (ev_r[LOG_DEV_MARK]) begin
       pick = LOG_DEV_MARK;
     end else if (ev_r[LOG_MARK_REFUSED]) begin
@@ -254,6 +319,15 @@ module ard_errlog
     pick_vld = (pick != LOG_NONE);
   end
 
+  always_comb begin : p_ev_ch
+    ev_ch = '0;
+    for (int c = NCH - 1; c >= 0; c--) begin
+      if (ev_ch_r[c][pick]) begin
+        ev_ch = CH_W'(c);
+      end
+    end
+  end
+
   logic [31:0] time_r;
 
   always_comb begin : p_rec
@@ -261,27 +335,29 @@ module ard_errlog
     rec.cls        = pick;
     rec.src        = LOG_SRC_OTHER;
     rec.time_stamp = time_r;
-    if (rep_vld_r) begin
-      case (rep_r.kind)
+    rec.ch         = ev_ch;
+    if (rep_pick) begin
+      case (rep_sel.kind)
         RD_KIND_RMW:   rec.src = LOG_SRC_RMW;
         RD_KIND_SCRUB: rec.src = LOG_SRC_SCRUB;
         default:       rec.src = LOG_SRC_PORT;
       endcase
-      rec.port      = rep_r.port;
-      rec.slot      = rep_r.slot;
-      rec.qidx      = rep_r.qidx;
-      rec.retry     = rep_r.retry;
-      rec.last      = rep_r.last;
-      rec.mark_used = rep_r.mark_used;
-      rec.dev_vld   = (rep_r.cls == ERR_CE);
-      rec.dev       = rep_r.err_dev;
-      rec.addr      = rep_r.addr;
-      rec.addr_rx   = rep_r.addr_rx;
-      rec.syndrome  = rep_r.syndrome;
-      rec.pos       = rep_r.err_pos;
+      rec.ch        = rep_ch;
+      rec.port      = rep_sel.port;
+      rec.slot      = rep_sel.slot;
+      rec.qidx      = rep_sel.qidx;
+      rec.retry     = rep_sel.retry;
+      rec.last      = rep_sel.last;
+      rec.mark_used = rep_sel.mark_used;
+      rec.dev_vld   = (rep_sel.cls == ERR_CE);
+      rec.dev       = rep_sel.err_dev;
+      rec.addr      = rep_sel.addr;
+      rec.addr_rx   = rep_sel.addr_rx;
+      rec.syndrome  = rep_sel.syndrome;
+      rec.pos       = rep_sel.err_pos;
     end else if ((pick == LOG_DEV_MARK) || (pick == LOG_MARK_REFUSED)) begin
       rec.dev_vld = 1'b1;
-      rec.dev     = mark_dev_r;
+      rec.dev     = mark_dev_r[ev_ch];
     end else if (pick == LOG_PORT_PAR) begin
       rec.port = 2'(par_port_r);
     end
@@ -384,6 +460,7 @@ module ard_errlog
     v[15]    = |r.mark_used;
     v[22:16] = first_pos(r.pos);
     v[27:24] = r.retry;
+    v[ELOG_INFO_CH_LSB+:CH_W] = r.ch;
     v[31]    = vld;
     return v;
   endfunction
@@ -437,9 +514,15 @@ module ard_errlog
   // Assertions
   // ---------------------------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_pend :
+  for (genvar c = 0; c < NCH; c++) begin : g_rep_chk
+    a_no_pend :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_report[c].valid |-> (i_dec_report[c].cls != ERR_PEND));
+  end
+  // A record names a channel that had its class in this cycle.
+  a_rec_ch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_dec_report.valid |-> (i_dec_report.cls != ERR_PEND));
+    (pick_vld && !rep_pick) |-> ev_ch_r[rec.ch][pick]);
   a_pick_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_vld |-> cls_now[pick]);
   a_first_kept :

@@ -94,6 +94,8 @@ package ard_scrub_regs_pkg;
   } log_class_e;
   localparam int unsigned NUM_LOG_CLASS = 15;
 
+  // Channel of a record (ELOG_*_INFO[28]; the subchannel at server-ddr5, 0 with one channel).
+  localparam int unsigned ELOG_INFO_CH_LSB = 28;
   // Record source (ELOG_*_INFO[5:4]).
   typedef enum logic [1:0] {
     LOG_SRC_PORT  = 2'd0,  // port read: port and reorder slot in the record

@@ -190,8 +190,10 @@ module ard_ddrc
   // Registers
   // ---------------------------------------------------------------------------------------------
   csr_cfg_t   cfg;
-  csr_event_t event_s;
+  csr_event_t [NCH-1:0]    event_s;       // counter events of each channel
   logic                    reg_wr_valid;
+  logic [NCH-1:0]          reg_wr_ch_valid;  // the write pulse as each channel's units see it
+  logic [UNIT_CH_W-1:0]    ureg_ch;          // channel of the unit registers (CTRL.UNIT_CH)
   logic [APB_ADDR_W-1:0]   reg_wr_addr;
   logic [APB_DATA_W-1:0]   reg_wr_data;
   logic [APB_DATA_W/8-1:0] reg_wr_strb;
@@ -225,6 +227,8 @@ module ard_ddrc
     .o_reg_wr_strb  (reg_wr_strb),
     .o_ureg_addr    (ureg_addr),
     .i_ureg_rdata   (ureg_rdata),
+    .o_ureg_ch      (ureg_ch),
+    .o_reg_wr_ch_valid (reg_wr_ch_valid),
     .i_event        (event_s),
     .i_unit_irq     (unit_irq),
     .o_irq          (o_irq)
@@ -586,23 +590,23 @@ module ard_ddrc
   logic [NCH-1:0]                        ch_queued;
   logic [NCH-1:0]                        ch_quiesce_ack;
   dec_report_t [NCH-1:0]                 dec_report;    // one report per decoded line
-  dev_mark_t                             dev_mark;      // devices marked failed, to the decoders
+  dev_mark_t [NCH-1:0]                   dev_mark;      // devices marked failed, per channel
   row_cmd_t [NCH-1:0]                    row_cmd;       // the scheduler's commands
   col_cmd_t [NCH-1:0]                    col_cmd;
   // The DFI sequencer: its requester in the row slot and its MPR read in the column slot
   logic                                  seq_init_done;
-  logic                                  seq_mnt_valid;
-  row_cmd_t                              seq_mnt_cmd;
-  logic                                  seq_mnt_urgent;
+  logic [NCH-1:0]                        seq_mnt_valid;     // one maintenance port per channel
+  row_cmd_t [NCH-1:0]                    seq_mnt_cmd;
+  logic [NCH-1:0]                        seq_mnt_urgent;
   logic [NCH-1:0]                        seq_mnt_ack;
-  logic                                  seq_refresh_hold;
+  logic [NCH-1:0]                        seq_refresh_hold;
   logic                                  seq_reset_n;
   logic [NR-1:0]                         seq_cke;
   col_cmd_t                              seq_mpr_rd_cmd;
   logic                                  seq_mpr_rd_valid;
   logic [NCH-1:0]                        seq_mpr_rd_ack;
   logic                                  seq_mpr_rd_window;
-  logic                                  halt_seq;
+  logic [NCH-1:0]                        halt_seq;          // the sequencer holds issue
   logic                                  halt_fault;
   logic                                  port_wr_grant;  // a port write granted by the arbiter
   // DFI outputs of each channel
@@ -641,7 +645,7 @@ module ard_ddrc
       .i_clk                    (i_clk),
       .i_rst_n                  (be_rst_n),
       .i_cfg                    (cfg),
-      .i_reg_wr_valid           (reg_wr_valid),
+      .i_reg_wr_valid           (reg_wr_ch_valid[c]),
       .i_reg_wr_addr            (reg_wr_addr),
       .i_reg_wr_data            (reg_wr_data),
       .i_reg_wr_strb            (reg_wr_strb),
@@ -724,7 +728,7 @@ module ard_ddrc
       .i_port_quiet             (port_quiet),
       .o_port_gate              (ch_port_gate[c]),
       .o_dec_report             (dec_report[c]),
-      .i_dev_mark               (dev_mark),
+      .i_dev_mark               (dev_mark[c]),
       .o_fault_src              (ch_fault_src[c]),
       .i_halt_fault             (halt_fault),
       .i_fs_stop                (fs_stop),
@@ -732,19 +736,19 @@ module ard_ddrc
       .o_row_cmd                (row_cmd[c]),
       .o_col_cmd                (col_cmd[c]),
       .o_queued                 (ch_queued[c]),
-      .i_seq_halt               (halt_seq),
-      .i_seq_refresh_hold       (seq_refresh_hold),
+      .i_seq_halt               (halt_seq[c]),
+      .i_seq_refresh_hold       (seq_refresh_hold[c]),
       .i_seq_init_done          (seq_init_done),
       .i_seq_reset_n            (seq_reset_n),
       .i_seq_cke                (seq_cke),
-      .i_seq_mnt_valid          (seq_mnt_valid),
-      .i_seq_mnt_cmd            (seq_mnt_cmd),
-      .i_seq_mnt_urgent         (seq_mnt_urgent),
+      .i_seq_mnt_valid          (seq_mnt_valid[c]),
+      .i_seq_mnt_cmd            (seq_mnt_cmd[c]),
+      .i_seq_mnt_urgent         (seq_mnt_urgent[c]),
       .o_seq_mnt_ack            (seq_mnt_ack[c]),
-      .i_seq_mpr_rd_valid       (seq_mpr_rd_valid),
+      .i_seq_mpr_rd_valid       (seq_mpr_rd_valid && (c == 0)),
       .i_seq_mpr_rd_cmd         (seq_mpr_rd_cmd),
       .o_seq_mpr_rd_ack         (seq_mpr_rd_ack[c]),
-      .i_seq_mpr_rd_window      (seq_mpr_rd_window),
+      .i_seq_mpr_rd_window      (seq_mpr_rd_window && (c == 0)),
       .o_dfi_address            (ch_dfi_address[c]),
       .o_dfi_bank               (ch_dfi_bank[c]),
       .o_dfi_bg                 (ch_dfi_bg[c]),
@@ -803,8 +807,15 @@ module ard_ddrc
   assign o_quiesce_ack     = &ch_quiesce_ack;
 
   // ---------------------------------------------------------------------------------------------
-  // Error log, device CE counters and device marks (the reports of channel 0)
+  // Error log, device CE counters and device marks (the reports of every channel)
   // ---------------------------------------------------------------------------------------------
+  logic [NCH-1:0]                elog_wbuf_ce;
+  logic [NCH-1:0]                elog_wbuf_ue;
+  logic [NCH-1:0]                elog_enc_par;
+  logic [NCH-1:0]                elog_rd_valid;
+  logic [NCH-1:0]                elog_ca_alert;
+  logic [NCH-1:0]                elog_crc_alert;
+  logic [NCH-1:0]                elog_cim_viol;
   logic                          errlog_fault_dev_mark;
   reg_data_t                     errlog_reg_rdata;
   logic                          errlog_irq_elog;
@@ -812,6 +823,18 @@ module ard_ddrc
   logic                          errlog_fault_degraded;
   logic                          errlog_irq_mark_refused;
   logic                          errlog_irq_degraded;
+  always_comb begin
+    for (int c = 0; c < NCH; c++) begin
+      elog_wbuf_ce[c]   = ch_fault_src[c].wbuf_ce;
+      elog_wbuf_ue[c]   = ch_fault_src[c].wbuf_ue;
+      elog_enc_par[c]   = ch_fault_src[c].enc_par;
+      elog_rd_valid[c]  = ch_fault_src[c].rd_valid;
+      elog_ca_alert[c]  = ch_fault_src[c].ca_alert;
+      elog_crc_alert[c] = ch_fault_src[c].crc_alert;
+      elog_cim_viol[c]  = ch_fault_src[c].cim_viol;
+    end
+  end
+
   ard_errlog #(
     .CFG(CFG)
   ) u_errlog (
@@ -823,16 +846,17 @@ module ard_ddrc
     .i_reg_wr_data    (reg_wr_data),
     .i_reg_wr_strb    (reg_wr_strb),
     .i_ureg_addr      (ureg_addr),
+    .i_ureg_ch        (ureg_ch),
     .o_reg_rdata      (errlog_reg_rdata),
-    .i_dec_report     (dec_report[0]),
-    .i_wbuf_ce        (ch_fault_src[0].wbuf_ce),
-    .i_wbuf_ue        (ch_fault_src[0].wbuf_ue),
-    .i_enc_par_err    (ch_fault_src[0].enc_par),
+    .i_dec_report     (dec_report),
+    .i_wbuf_ce        (elog_wbuf_ce),
+    .i_wbuf_ue        (elog_wbuf_ue),
+    .i_enc_par_err    (elog_enc_par),
     .i_port_par_err   (port_par_err),
-    .i_rd_valid_err   (ch_fault_src[0].rd_valid),
-    .i_ca_alert       (ch_fault_src[0].ca_alert),
-    .i_crc_alert      (ch_fault_src[0].crc_alert),
-    .i_cim_viol       (ch_fault_src[0].cim_viol),
+    .i_rd_valid_err   (elog_rd_valid),
+    .i_ca_alert       (elog_ca_alert),
+    .i_crc_alert      (elog_crc_alert),
+    .i_cim_viol       (elog_cim_viol),
     .o_dev_mark       (dev_mark),
     .o_fault_dev_mark (errlog_fault_dev_mark),
     .o_fault_degraded (errlog_fault_degraded),
@@ -857,6 +881,36 @@ module ard_ddrc
   logic          sup_wdog_refresh;
   logic          sup_wdog_progress;
   fault_src_t    fault_src;
+  // DFI update handshakes, the channels' commands and their watch, per channel (the DFI ports
+  // of this top level are channel 0's)
+  logic [NCH-1:0]       dfi_ctrlupd_req;
+  logic [NCH-1:0]       dfi_ctrlupd_ack;
+  logic [NCH-1:0]       dfi_phyupd_req;
+  logic [NCH-1:0][1:0]  dfi_phyupd_type;
+  logic [NCH-1:0]       dfi_phyupd_ack;
+  logic [NCH-1:0]       sup_tmo_ctrlupd_ch;
+  logic [NCH-1:0]       seq_row_srx;
+  logic [NCH-1:0]       seq_col_valid;
+  tim_cfg_t             sup_tim;            // tREFI of the protocol for the refresh watchdog
+
+  assign dfi_ctrlupd_ack    = NCH'(i_dfi_ctrlupd_ack);
+  assign dfi_phyupd_req     = NCH'(i_dfi_phyupd_req);
+  assign dfi_phyupd_type    = (2 * NCH)'(i_dfi_phyupd_type);
+  assign o_dfi_ctrlupd_req  = dfi_ctrlupd_req[0];
+  assign o_dfi_phyupd_ack   = dfi_phyupd_ack[0];
+  // The supervisor's acknowledge timeout withdraws the controller update of every channel.
+  assign sup_tmo_ctrlupd_ch = {NCH{sup_tmo_ctrlupd}};
+
+  always_comb begin
+    for (int c = 0; c < NCH; c++) begin
+      seq_row_srx[c]   = row_cmd[c].valid && (row_cmd[c].cmd == CMD_SRX);
+      seq_col_valid[c] = col_cmd[c].valid;
+    end
+    sup_tim = cfg.tim;
+    if (CFG.PROTO == PROTO_DDR5) begin
+      sup_tim.refi = cfg.d5_tim.refi;
+    end
+  end
 
   ard_dfi_seq #(
     .CFG(CFG)
@@ -873,20 +927,20 @@ module ard_ddrc
     .o_reg_rdata         (seq_reg_rdata),
     .o_dfi_init_start    (o_dfi_init_start),
     .i_dfi_init_complete (i_dfi_init_complete),
-    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
-    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
-    .o_dfi_phyupd_ack    (o_dfi_phyupd_ack),
-    .o_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
-    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
-    .i_ctrlupd_tmo       (sup_tmo_ctrlupd),
+    .i_dfi_phyupd_req    (dfi_phyupd_req),
+    .i_dfi_phyupd_type   (dfi_phyupd_type),
+    .o_dfi_phyupd_ack    (dfi_phyupd_ack),
+    .o_dfi_ctrlupd_req   (dfi_ctrlupd_req),
+    .i_dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
+    .i_ctrlupd_tmo       (sup_tmo_ctrlupd_ch),
     .o_mnt_valid         (seq_mnt_valid),
     .o_mnt_cmd           (seq_mnt_cmd),
     .o_mnt_urgent        (seq_mnt_urgent),
-    .i_mnt_ack           (seq_mnt_ack[0]),
-    .i_row_srx           (row_cmd[0].valid && (row_cmd[0].cmd == CMD_SRX)),
+    .i_mnt_ack           (seq_mnt_ack),
+    .i_row_srx           (seq_row_srx),
     .i_row_ref           (row_cmd[0].valid && (row_cmd[0].cmd == CMD_REF)),
     .i_row_rank          (row_cmd[0].rank),
-    .i_col_valid         (col_cmd[0].valid),
+    .i_col_valid         (seq_col_valid),
     .o_mpr_rd_valid      (seq_mpr_rd_valid),
     .o_mpr_rd_cmd        (seq_mpr_rd_cmd),
     .i_mpr_rd_ack        (seq_mpr_rd_ack[0]),
@@ -924,7 +978,7 @@ module ard_ddrc
   ) u_safety (
     .i_clk               (i_clk),
     .i_rst_n             (rst_n),
-    .i_tim               (cfg.tim),
+    .i_tim               (sup_tim),
     .i_dfi               (cfg.dfi),
     .i_reg_wr_valid      (reg_wr_valid),
     .i_reg_wr_addr       (reg_wr_addr),
@@ -935,14 +989,15 @@ module ard_ddrc
     .i_fault_src         (fault_src),
     .i_dfi_init_start    (o_dfi_init_start),
     .i_dfi_init_complete (i_dfi_init_complete),
-    .i_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
-    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
-    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
-    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
-    .i_dfi_phyupd_ack    (o_dfi_phyupd_ack),
-    .i_row_cmd           (row_cmd[0]),
-    .i_col_valid         (col_cmd[0].valid),
+    .i_dfi_ctrlupd_req   (dfi_ctrlupd_req),
+    .i_dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
+    .i_dfi_phyupd_req    (dfi_phyupd_req),
+    .i_dfi_phyupd_type   (dfi_phyupd_type),
+    .i_dfi_phyupd_ack    (dfi_phyupd_ack),
+    .i_row_cmd           (row_cmd),
+    .i_col_valid         (seq_col_valid),
     .i_queued            ((|ch_queued) || (|port_busy)),
+    .i_ch_queued         (ch_queued),
     .i_seq_hold          (halt_seq),
     .i_init_done         (seq_init_done),
     .o_port_tick         (wdog_tick),
@@ -971,21 +1026,28 @@ module ard_ddrc
   assign safety_reg_rdata = seq_reg_rdata | sup_reg_rdata;
 
   // ---------------------------------------------------------------------------------------------
-  // Events to the register file: channel 0's and the arbiter's and ports'
+  // Events to the register file: each channel's, with the arbiter's and ports' in channel 0's
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    event_s              = ch_event[0];
-    event_s.fwd          = fwd_event;
-    event_s.port_par_err = |port_par_err;
+    for (int c = 0; c < NCH; c++) begin
+      event_s[c]              = ch_event[c];
+      event_s[c].fwd          = 1'b0;
+      event_s[c].port_par_err = 1'b0;
+    end
+    event_s[0].fwd          = fwd_event;
+    event_s[0].port_par_err = |port_par_err;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Unit-owned registers: each unit returns zero outside its own addresses
+  // Unit-owned registers: each unit returns zero outside its own addresses; of the channels'
+  // units, those of the channel in CTRL.UNIT_CH
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     ureg_rdata = errlog_reg_rdata | safety_reg_rdata | port_reg_rdata;
     for (int c = 0; c < NCH; c++) begin
-      ureg_rdata = ureg_rdata | ch_reg_rdata[c];
+      if (int'(ureg_ch) == c) begin
+        ureg_rdata = ureg_rdata | ch_reg_rdata[c];
+      end
     end
   end
 
