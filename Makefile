@@ -4,9 +4,10 @@
 
 SHELL       := /bin/bash
 BUILD       ?= build
-CONFIGS     := server_rdimm automotive_x8
+CONFIGS     := server_rdimm automotive_x8 server_ddr5
 TOP_server_rdimm   := ard_ddrc_server_rdimm
 TOP_automotive_x8  := ard_ddrc_automotive_x8
+TOP_server_ddr5    := ard_ddrc_server_ddr5
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys

@@ -21,8 +21,11 @@ module ard_ddrc
   import ard_refresh_regs_pkg::*;
   import ard_scrub_regs_pkg::*;
   import ard_safety_regs_pkg::*;
+  import ard_ddr5_cmd_pkg::D5_CA_W;
 #(
-  parameter cfg_t CFG = CFG_SERVER_RDIMM
+  parameter cfg_t CFG = CFG_SERVER_RDIMM,
+  // DFI command word of a phase: A17..A0 (DDR4) or CA[13:0] (DDR5)
+  localparam int unsigned DFI_CMD_W = (CFG.PROTO == PROTO_DDR5) ? D5_CA_W : DFI_ADDR_W
 ) (
   // AXI ports, each in its own clock domain
   input  logic [CFG.NUM_PORTS-1:0]                          i_aclk,
@@ -84,42 +87,47 @@ module ard_ddrc
   // Controller and DFI clock domain
   input  logic                                              i_clk,
   input  logic                                              i_rst_n,
-  // DFI command interface, per phase
-  output logic [DFI_PHASES-1:0][DFI_ADDR_W-1:0]             o_dfi_address,
-  output logic [DFI_PHASES-1:0][BA_W-1:0]                   o_dfi_bank,
-  output logic [DFI_PHASES-1:0][BG_W-1:0]                   o_dfi_bg,
-  output logic [DFI_PHASES-1:0]                             o_dfi_act_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_ras_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_cas_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_we_n,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_cs_n,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_cke,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_odt,
-  output logic [DFI_PHASES-1:0]                             o_dfi_reset_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_parity_in,
-  input  logic [DFI_PHASES-1:0]                             i_dfi_alert_n,
-  // DFI write data
-  output logic [CFG.DFI_DATA_W-1:0]                         o_dfi_wrdata,
-  output logic [DFI_PHASES-1:0]                             o_dfi_wrdata_en,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_wrdata_cs_n,
-  // DFI read data
-  output logic [DFI_PHASES-1:0]                             o_dfi_rddata_en,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_rddata_cs_n,
-  input  logic [CFG.DFI_DATA_W-1:0]                         i_dfi_rddata,
-  input  logic [DFI_PHASES-1:0]                             i_dfi_rddata_valid,
-  // DFI initialization, update and low-power handshakes
-  output logic                                              o_dfi_init_start,
-  input  logic                                              i_dfi_init_complete,
-  output logic                                              o_dfi_ctrlupd_req,
-  input  logic                                              i_dfi_ctrlupd_ack,
-  input  logic                                              i_dfi_phyupd_req,
-  input  logic [1:0]                                        i_dfi_phyupd_type,
-  output logic                                              o_dfi_phyupd_ack,
-  output logic                                              o_dfi_lp_ctrl_req,
-  output logic                                              o_dfi_lp_data_req,
-  output logic [3:0]                                        o_dfi_lp_wakeup,
-  input  logic                                              i_dfi_lp_ack,
-  output logic                                              o_dfi_dram_clk_disable,
+  // DFI of each channel (index [c], outermost; one channel in the DDR4 configurations)
+  // Command interface, per phase: the command word is A17..A0 at DDR4 and CA[13:0] at DDR5;
+  // bank, bank group, ACT_n, RAS_n, CAS_n, WE_n, CKE and ODT are DDR4 pins (inactive at DDR5).
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][DFI_CMD_W-1:0]     o_dfi_address,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][BA_W-1:0]          o_dfi_bank,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][BG_W-1:0]          o_dfi_bg,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_act_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_ras_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_cas_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_we_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_cs_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_cke,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_odt,
+  output logic [DFI_PHASES-1:0]                                    o_dfi_reset_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_parity_in,
+  input  logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    i_dfi_alert_n,
+  // Write data of each channel
+  output logic [CFG.NUM_CH-1:0][CFG.DFI_DATA_W-1:0]                o_dfi_wrdata,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_wrdata_en,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_wrdata_cs_n,
+  // Read data of each channel
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_rddata_en,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_rddata_cs_n,
+  input  logic [CFG.NUM_CH-1:0][CFG.DFI_DATA_W-1:0]                i_dfi_rddata,
+  input  logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    i_dfi_rddata_valid,
+  // Initialization handshake (one for the block); update and low-power handshakes per channel
+  output logic                                                     o_dfi_init_start,
+  input  logic                                                     i_dfi_init_complete,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_ctrlupd_req,
+  // (the update handshakes of channel 0 only reach the DFI sequencer of this tree)
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic [CFG.NUM_CH-1:0]                                    i_dfi_ctrlupd_ack,
+  input  logic [CFG.NUM_CH-1:0]                                    i_dfi_phyupd_req,
+  input  logic [CFG.NUM_CH-1:0][1:0]                               i_dfi_phyupd_type,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_phyupd_ack,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_lp_ctrl_req,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_lp_data_req,
+  output logic [CFG.NUM_CH-1:0][3:0]                               o_dfi_lp_wakeup,
+  input  logic [CFG.NUM_CH-1:0]                                    i_dfi_lp_ack,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_dram_clk_disable,
   // Quiesce handshake
   input  logic                                              i_quiesce_req,
   output logic                                              o_quiesce_ack,
@@ -585,28 +593,39 @@ module ard_ddrc
   logic [NCH-1:0]                        ch_irq_ecc_init_done;
   logic [NCH-1:0]                        ch_queued;
   logic [NCH-1:0]                        ch_quiesce_ack;
+  // The error log, the DFI sequencer and the supervisor of this tree take channel 0's report,
+  // acknowledges and commands (doc/units/channel.rst, "what becomes an array").
+  // verilator lint_off UNUSEDSIGNAL
   dec_report_t [NCH-1:0]                 dec_report;    // one report per decoded line
   dev_mark_t                             dev_mark;      // devices marked failed, to the decoders
   row_cmd_t [NCH-1:0]                    row_cmd;       // the scheduler's commands
   col_cmd_t [NCH-1:0]                    col_cmd;
+  // verilator lint_on UNUSEDSIGNAL
   // The DFI sequencer: its requester in the row slot and its MPR read in the column slot
   logic                                  seq_init_done;
   logic                                  seq_mnt_valid;
   row_cmd_t                              seq_mnt_cmd;
   logic                                  seq_mnt_urgent;
+  // verilator lint_off UNUSEDSIGNAL
   logic [NCH-1:0]                        seq_mnt_ack;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                  seq_refresh_hold;
   logic                                  seq_reset_n;
   logic [NR-1:0]                         seq_cke;
   col_cmd_t                              seq_mpr_rd_cmd;
   logic                                  seq_mpr_rd_valid;
+  // verilator lint_off UNUSEDSIGNAL
   logic [NCH-1:0]                        seq_mpr_rd_ack;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                  seq_mpr_rd_window;
   logic                                  halt_seq;
   logic                                  halt_fault;
   logic                                  port_wr_grant;  // a port write granted by the arbiter
   // DFI outputs of each channel
+  // A DDR5 channel drives its DDR4 address bus inactive; the top level sends its CA word.
+  // verilator lint_off UNUSEDSIGNAL
   logic [NCH-1:0][DFI_PHASES-1:0][DFI_ADDR_W-1:0] ch_dfi_address;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NCH-1:0][DFI_PHASES-1:0][BA_W-1:0]       ch_dfi_bank;
   logic [NCH-1:0][DFI_PHASES-1:0][BG_W-1:0]       ch_dfi_bg;
   logic [NCH-1:0][DFI_PHASES-1:0]                 ch_dfi_act_n;
@@ -627,6 +646,10 @@ module ard_ddrc
   logic [NCH-1:0]                                 ch_dfi_lp_data_req;
   logic [NCH-1:0][3:0]                            ch_dfi_lp_wakeup;
   logic [NCH-1:0]                                 ch_dfi_dram_clk_disable;
+  // The DDR5 CA word of each channel (a DDR4 channel has none: its command word is the address).
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NCH-1:0][DFI_PHASES-1:0][D5_CA_W-1:0]    ch_dfi_ca;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign port_wr_grant = |(wr_req_valid & wr_req_ready);
 
@@ -757,46 +780,66 @@ module ard_ddrc
       .o_dfi_odt                (ch_dfi_odt[c]),
       .o_dfi_reset_n            (ch_dfi_reset_n[c]),
       .o_dfi_parity_in          (ch_dfi_parity_in[c]),
-      .i_dfi_alert_n            (i_dfi_alert_n),
+      .i_dfi_alert_n            (i_dfi_alert_n[c]),
       .o_dfi_wrdata             (ch_dfi_wrdata[c]),
       .o_dfi_wrdata_en          (ch_dfi_wrdata_en[c]),
       .o_dfi_wrdata_cs_n        (ch_dfi_wrdata_cs_n[c]),
       .o_dfi_rddata_en          (ch_dfi_rddata_en[c]),
       .o_dfi_rddata_cs_n        (ch_dfi_rddata_cs_n[c]),
-      .i_dfi_rddata             (i_dfi_rddata),
-      .i_dfi_rddata_valid       (i_dfi_rddata_valid),
+      .i_dfi_rddata             (i_dfi_rddata[c]),
+      .i_dfi_rddata_valid       (i_dfi_rddata_valid[c]),
       .o_dfi_lp_ctrl_req        (ch_dfi_lp_ctrl_req[c]),
       .o_dfi_lp_data_req        (ch_dfi_lp_data_req[c]),
       .o_dfi_lp_wakeup          (ch_dfi_lp_wakeup[c]),
-      .i_dfi_lp_ack             (i_dfi_lp_ack),
+      .i_dfi_lp_ack             (i_dfi_lp_ack[c]),
       .o_dfi_dram_clk_disable   (ch_dfi_dram_clk_disable[c]),
       .i_quiesce_req            (i_quiesce_req),
       .o_quiesce_ack            (ch_quiesce_ack[c])
     );
   end
 
-  // The DFI ports of this top level are those of one channel (the DDR4 configurations).
-  assign o_dfi_address          = ch_dfi_address[0];
-  assign o_dfi_bank             = ch_dfi_bank[0];
-  assign o_dfi_bg               = ch_dfi_bg[0];
-  assign o_dfi_act_n            = ch_dfi_act_n[0];
-  assign o_dfi_ras_n            = ch_dfi_ras_n[0];
-  assign o_dfi_cas_n            = ch_dfi_cas_n[0];
-  assign o_dfi_we_n             = ch_dfi_we_n[0];
-  assign o_dfi_cs_n             = ch_dfi_cs_n[0];
-  assign o_dfi_cke              = ch_dfi_cke[0];
-  assign o_dfi_odt              = ch_dfi_odt[0];
+  // The DDR5 command stage is not part of the channel module in this tree: the CA word of a
+  // DDR5 channel is that of a deselected phase.
+  assign ch_dfi_ca = '0;
+
+  // DFI of each channel. The command word is the channel's DDR4 address bus, or its DDR5 CA.
+  for (genvar c = 0; c < NCH; c++) begin : g_ch_dfi
+    if (CFG.PROTO == PROTO_DDR5) begin : g_ca
+      assign o_dfi_address[c] = ch_dfi_ca[c];
+    end else begin : g_addr
+      assign o_dfi_address[c] = ch_dfi_address[c];
+    end
+  end
+  assign o_dfi_bank             = ch_dfi_bank;
+  assign o_dfi_bg               = ch_dfi_bg;
+  assign o_dfi_act_n            = ch_dfi_act_n;
+  assign o_dfi_ras_n            = ch_dfi_ras_n;
+  assign o_dfi_cas_n            = ch_dfi_cas_n;
+  assign o_dfi_we_n             = ch_dfi_we_n;
+  assign o_dfi_cs_n             = ch_dfi_cs_n;
+  assign o_dfi_cke              = ch_dfi_cke;
+  assign o_dfi_odt              = ch_dfi_odt;
+  assign o_dfi_parity_in        = ch_dfi_parity_in;
+  assign o_dfi_wrdata           = ch_dfi_wrdata;
+  assign o_dfi_wrdata_en        = ch_dfi_wrdata_en;
+  assign o_dfi_wrdata_cs_n      = ch_dfi_wrdata_cs_n;
+  assign o_dfi_rddata_en        = ch_dfi_rddata_en;
+  assign o_dfi_rddata_cs_n      = ch_dfi_rddata_cs_n;
+  assign o_dfi_lp_ctrl_req      = ch_dfi_lp_ctrl_req;
+  assign o_dfi_lp_data_req      = ch_dfi_lp_data_req;
+  assign o_dfi_lp_wakeup        = ch_dfi_lp_wakeup;
+  assign o_dfi_dram_clk_disable = ch_dfi_dram_clk_disable;
+  // One RESET_n for the DRAM (the RDIMM at DDR5): every channel drives the DFI sequencer's
+  // level, so channel 0's is the block's (assertion below).
   assign o_dfi_reset_n          = ch_dfi_reset_n[0];
-  assign o_dfi_parity_in        = ch_dfi_parity_in[0];
-  assign o_dfi_wrdata           = ch_dfi_wrdata[0];
-  assign o_dfi_wrdata_en        = ch_dfi_wrdata_en[0];
-  assign o_dfi_wrdata_cs_n      = ch_dfi_wrdata_cs_n[0];
-  assign o_dfi_rddata_en        = ch_dfi_rddata_en[0];
-  assign o_dfi_rddata_cs_n      = ch_dfi_rddata_cs_n[0];
-  assign o_dfi_lp_ctrl_req      = ch_dfi_lp_ctrl_req[0];
-  assign o_dfi_lp_data_req      = ch_dfi_lp_data_req[0];
-  assign o_dfi_lp_wakeup        = ch_dfi_lp_wakeup[0];
-  assign o_dfi_dram_clk_disable = ch_dfi_dram_clk_disable[0];
+
+  // The DFI sequencer of this tree runs the update handshakes of channel 0 only
+  // (doc/units/channel.rst): the other channels get no controller update request and no PHY
+  // update acknowledge.
+  for (genvar c = 1; c < NCH; c++) begin : g_ch_upd
+    assign o_dfi_ctrlupd_req[c] = 1'b0;
+    assign o_dfi_phyupd_ack[c]  = 1'b0;
+  end
 
   // Quiesce: the ports stop while any channel drains; acknowledged when every channel has.
   assign refresh_port_gate = |ch_port_gate;
@@ -873,11 +916,11 @@ module ard_ddrc
     .o_reg_rdata         (seq_reg_rdata),
     .o_dfi_init_start    (o_dfi_init_start),
     .i_dfi_init_complete (i_dfi_init_complete),
-    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
-    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
-    .o_dfi_phyupd_ack    (o_dfi_phyupd_ack),
-    .o_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
-    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
+    .i_dfi_phyupd_req    (i_dfi_phyupd_req[0]),
+    .i_dfi_phyupd_type   (i_dfi_phyupd_type[0]),
+    .o_dfi_phyupd_ack    (o_dfi_phyupd_ack[0]),
+    .o_dfi_ctrlupd_req   (o_dfi_ctrlupd_req[0]),
+    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack[0]),
     .i_ctrlupd_tmo       (sup_tmo_ctrlupd),
     .o_mnt_valid         (seq_mnt_valid),
     .o_mnt_cmd           (seq_mnt_cmd),
@@ -890,8 +933,8 @@ module ard_ddrc
     .o_mpr_rd_valid      (seq_mpr_rd_valid),
     .o_mpr_rd_cmd        (seq_mpr_rd_cmd),
     .i_mpr_rd_ack        (seq_mpr_rd_ack[0]),
-    .i_dfi_rddata        (i_dfi_rddata),
-    .i_dfi_rddata_valid  (i_dfi_rddata_valid),
+    .i_dfi_rddata        (i_dfi_rddata[0]),
+    .i_dfi_rddata_valid  (i_dfi_rddata_valid[0]),
     .o_refresh_hold      (seq_refresh_hold),
     .o_mpr_rd_window     (seq_mpr_rd_window),
     .o_reset_n           (seq_reset_n),
@@ -935,11 +978,11 @@ module ard_ddrc
     .i_fault_src         (fault_src),
     .i_dfi_init_start    (o_dfi_init_start),
     .i_dfi_init_complete (i_dfi_init_complete),
-    .i_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
-    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
-    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
-    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
-    .i_dfi_phyupd_ack    (o_dfi_phyupd_ack),
+    .i_dfi_ctrlupd_req   (o_dfi_ctrlupd_req[0]),
+    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack[0]),
+    .i_dfi_phyupd_req    (i_dfi_phyupd_req[0]),
+    .i_dfi_phyupd_type   (i_dfi_phyupd_type[0]),
+    .i_dfi_phyupd_ack    (o_dfi_phyupd_ack[0]),
     .i_row_cmd           (row_cmd[0]),
     .i_col_valid         (col_cmd[0].valid),
     .i_queued            ((|ch_queued) || (|port_busy)),
@@ -971,10 +1014,13 @@ module ard_ddrc
   assign safety_reg_rdata = seq_reg_rdata | sup_reg_rdata;
 
   // ---------------------------------------------------------------------------------------------
-  // Events to the register file: channel 0's and the arbiter's and ports'
+  // Events to the register file: the channels' (ORed) and the arbiter's and ports'
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    event_s              = ch_event[0];
+    event_s = '0;
+    for (int c = 0; c < NCH; c++) begin
+      event_s = event_s | ch_event[c];
+    end
     event_s.fwd          = fwd_event;
     event_s.port_par_err = |port_par_err;
   end
@@ -1012,10 +1058,21 @@ module ard_ddrc
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("ard_ddrc: unsupported configuration");
   end
-  // The ports, the arbiter, the error log, the DFI sequencer and the supervisor take one
-  // channel's interfaces, and the DFI ports are one channel's (doc/units/channel.rst).
-  if (NCH != 1) begin : g_ch_check
-    $error("ard_ddrc: the shared units take one channel");
+  // One channel at DDR4; two subchannels at DDR5, where the arbiter routes each line by its
+  // channel-select bit (doc/units/channel.rst).
+  if (((CFG.PROTO == PROTO_DDR4) && (NCH != 1)) || ((CFG.PROTO == PROTO_DDR5) && (NCH != 2)))
+  begin : g_ch_check
+    $error("ard_ddrc: one channel at DDR4, two at DDR5");
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Every channel drives the DFI sequencer's RESET_n level, so one channel's stands for all.
+  for (genvar c = 1; c < NCH; c++) begin : g_reset_n_chk
+    assert property (@(posedge i_clk) disable iff (!rst_n) ch_dfi_reset_n[c] == ch_dfi_reset_n[0]);
+  end
+`endif
 
 endmodule
