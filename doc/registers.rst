@@ -1209,13 +1209,17 @@ DFI sequencer, handshake timeouts and watchdogs
        MRS busy, [9] MRS acknowledged, [10] PHY update acknowledged, [11] controller update, [12]
        RESET_n level, [13] MPR read busy, [14] MPR read done (MPR_DATA valid), [15] MRS refused
        (the last INIT_CTRL.mrs asked for an MRS to MR3 with A2 = 1, MPR mode: no command was
-       sent; MPR_CMD is the MPR read), [19:16] CKE per rank
+       sent; MPR_CMD is the MPR read), [19:16] CKE per rank, [20] MPR read refused (server-ddr5:
+       INIT_CTRL.mpr starts nothing there); with two channels [8] and [10], [11] are any
+       channel's, [9] is set when every channel of the last MRS has acknowledged it
    * - 0xA08
      - MRS_CMD
      - RW
      - 0x00000000
      - [17:0] op code (A17..A0; MR7: RDIMM control word DA12..DA0 in [12:0]), [20:18] mode register
-       0..7, [25:24] rank; MR3 with A2 = 1 is refused (INIT_STATUS[15])
+       0..7, [25:24] rank; MR3 with A2 = 1 is refused (INIT_STATUS[15]); with two channels
+       [29:28] channel mask (0: both). server-ddr5: [7:0] OP, [15:8] MRA, [16] CW of the MRW,
+       [20:18] unused, no refusal
    * - 0xA0C
      - UPD_CTRL
      - RW
@@ -1358,8 +1362,12 @@ Initialization list
 code, [12:0] RCW word, [23:0] wait, [0] of DFI_HS: wait for dfi_init_complete low first; reads
 bits [23:0]). Operations: 0 END, 1 RESET_LOW (RESET_n and CKE low), 2 RESET_HIGH, 3 CKE_LOW,
 4 CKE_HIGH, 5 MRS (tMRD and tMOD by the timing engine), 6 ZQCL, 7 WAIT, 8 RCW (RDIMM control
-word: MRS to MR7), 9 DFI_HS. Default list (DDR4 power-up, DDR4-3200 mode registers of the test
-plan):
+word: MRS to MR7), 9 DFI_HS. At server-ddr5 an MRS step is an MRW with INIT_STEP_ARG[7:0] OP,
+[15:8] MRA, [16] CW (the MR field is unused), an RCW step an MRW with [7:0] OP, [15:8] MRA and CW
+set, the step going to both subchannels; ZQCL, CKE_LOW and CKE_HIGH end at once with no effect,
+and CKE stays low (DDR5 has no CKE). Default list (DDR4 power-up, DDR4-3200 mode registers of
+the test plan; it is the default at server-ddr5 too, whose software writes a DDR5 list or sets
+DFI_CTRL.init_skip):
 
 .. list-table::
    :header-rows: 1
@@ -1579,7 +1587,8 @@ Error log
      - RO
      - 0x00000000
      - [3:0] class, [5:4] source, [7:6] port, [12:8] device, [13] device valid, [14] last decode of
-       the read, [15] a mark was used, [22:16] lowest error code position, [27:24] retry, [31] valid
+       the read, [15] a mark was used, [22:16] lowest error code position, [27:24] retry, [28]
+       channel (the subchannel at server-ddr5, 0 with one channel), [31] valid
    * - 0x830
      - ELOG_LAST_ADDR
      - RO

@@ -459,6 +459,8 @@
 #define ARD_ELOG_INFO_PIN_SHIFT         16u
 #define ARD_ELOG_INFO_RETRY_MASK        0x0F000000u
 #define ARD_ELOG_INFO_RETRY_SHIFT       24u
+#define ARD_ELOG_INFO_CH_SHIFT          28u /* channel (subchannel at server-ddr5) */
+#define ARD_ELOG_INFO_CH_MASK           0x10000000u
 #define ARD_ELOG_INFO_VALID             (1u << 31)
 #define ARD_REG_ELOG_OVERFLOW           0x840u
 #define ARD_REG_ELOG_CTRL               0x844u /* WO */
@@ -631,6 +633,7 @@
 #define ARD_INIT_STATUS_MRS_REFUSED     (1u << 15) /* MRS_CMD to MR3 with A2 (MPR mode) */
 #define ARD_INIT_STATUS_CKE_MASK        0x000F0000u
 #define ARD_INIT_STATUS_CKE_SHIFT       16u
+#define ARD_INIT_STATUS_MPR_REFUSED     (1u << 20) /* server-ddr5: no MPR read */
 #define ARD_REG_MRS_CMD                 0xA08u
 #define ARD_MRS_CMD_OP_MASK             0x0003FFFFu
 #define ARD_MRS_CMD_OP_SHIFT            0u
@@ -638,6 +641,8 @@
 #define ARD_MRS_CMD_MR_SHIFT            18u
 #define ARD_MRS_CMD_RANK_MASK           0x03000000u
 #define ARD_MRS_CMD_RANK_SHIFT          24u
+#define ARD_MRS_CMD_CH_MASK             0x30000000u /* two channels: 0 = both */
+#define ARD_MRS_CMD_CH_SHIFT            28u
 #define ARD_MR_RCW                      7u     /* MR7: RDIMM register control word */
 #define ARD_REG_UPD_CTRL                0xA0Cu
 #define ARD_UPD_CTRL_PREA_MASK          0x0000000Fu /* per PHY update type */

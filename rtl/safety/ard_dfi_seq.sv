@@ -227,7 +227,10 @@ module ard_dfi_seq
   // busy). At DDR5 a start is refused (INIT_STATUS.mpr_refused until the next start).
   // ---------------------------------------------------------------------------------------------
   logic [NCH-1:0]    upd_hold;
+  // verilator lint_off UNUSEDSIGNAL
+  // (the MPR read runs on channel 0 and waits for that channel's safe point)
   logic [NCH-1:0]    upd_safe;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NCH-1:0]    phyupd_active;
   logic [NCH-1:0]    ctrlupd_active;
   logic              mpr_busy;
