@@ -1,28 +1,20 @@
 // ard_dfi_seq: DFI sequencer: PHY initialization handshake and the register-programmed DRAM
 // initialization list (ard_dfi_seq_list, registers in ard_dfi_seq_regs), software mode-register
 // writes and the maintenance requests (ard_dfi_seq_mnt), PHY / controller update handshakes
-// (ard_dfi_seq_upd) and the MPR read (ard_dfi_seq_mpr).
-// Function: after reset it raises dfi_init_start and waits for dfi_init_complete (the PHY owns
-// the DFI; the command bus stays idle), then runs the 16-step list of INIT_STEP registers from
-// step 0: RESET_n and CKE levels, waits in cycles or nCK, MRS to MR0..MR6 and RDIMM control
-// words (MR7) per rank of a mask, ZQCL, and DFI handshakes (training handoff). A WAIT ends at
-// once when DFI_CTRL.init_skip is set or INIT_CTRL.start is written; between steps, init_skip
-// ends the list (RESET_n and CKE high on the populated ranks, status skipped) and start restarts
-// it from step 0. Until the list is done or skipped, queue issue is held (o_halt). After it,
-// INIT_CTRL.mrs issues MRS_CMD through the maintenance port (the scheduler closes the rank's
-// banks first) and sets INIT_STATUS.mrs_ack; INIT_CTRL.mpr runs an MPR read (ard_dfi_seq_mpr).
+// (ard_dfi_seq_upd) and the MPR read (ard_dfi_seq_mpr); doc/units/safety.rst.
+// Function: after reset dfi_init_start until dfi_init_complete, then the 16-step list from step
+// 0: RESET_n and CKE levels, waits, MRS and RDIMM control words per rank of a mask, ZQCL, DFI
+// handshakes. init_skip ends the list at a step boundary, INIT_CTRL.start restarts it; queue
+// issue is held until it is done. After it, INIT_CTRL.mrs issues MRS_CMD (INIT_STATUS.mrs_ack)
+// and INIT_CTRL.mpr runs an MPR read. Per channel (CFG.NUM_CH): a maintenance port and an update
+// engine, whose holds reach that channel only; a list command goes to every channel and ends
+// when all have acknowledged it; a software MRS goes to the channels of MRS_CMD[29:28] (0: all).
+// At DDR5 the MRS steps are MRW, ZQCL and CKE steps end at once, and an MPR read is refused
+// (INIT_STATUS.mpr_refused).
 // Latency: a step takes one fetch cycle plus its own time; a maintenance command is requested
 // in the cycle after the step is fetched.
-// Channels (CFG.NUM_CH, the subchannels of server-ddr5): one initialization handshake and one
-// list; a command step of the list goes to every channel's maintenance port and ends when every
-// channel has acknowledged it; one update engine (PHY and controller update handshakes, drain,
-// PREA) and one maintenance port per channel, whose hold and refresh hold reach that channel
-// only; a software MRS goes to the channels of MRS_CMD's channel mask (0: every channel). At
-// DDR5 the MRS steps are MRW, the ZQCL and CKE steps are skipped, and an MPR read is refused
-// (INIT_STATUS.mpr_refused; DDR5 has no MPR of this form and MRR is not in this release).
 // Handshakes: maintenance valid/ack per channel (valid and command held until ack, valid low
-// in the cycle after); DFI init_start/init_complete; register write stream and read
-// multiplexer.
+// in the cycle after); DFI init_start/init_complete; register write stream and read mux.
 module ard_dfi_seq
   import ard_pkg::*;
   import ard_csr_pkg::*;
