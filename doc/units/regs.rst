@@ -146,3 +146,22 @@ What was run
   passed; two deliberately wrong expectations made it fail as intended.
 * Not run: the top-level register test (written by the verification team from
   ``doc/registers.rst``).
+* Channels and the server-ddr5 registers (tree of the branch that adds them): Verilator
+  ``-Wall`` (``make lint-verilator-server_rdimm``, ``-automotive_x8``, ``-server_ddr5``) and
+  slang (``make lint-slang-server_rdimm``, ``-automotive_x8``) report nothing in
+  ``rtl/regs``, ``rtl/pkg/ard_regs_map_pkg.sv`` or ``rtl/pkg/ard_csr_pkg.sv``; slang at
+  server-ddr5 stops on index errors of the DDR4 timing engine and monitor in a DDR5 channel
+  (other units), none in these files. A scratch testbench in the build folder (not part of the
+  suite) ran ``ard_regs`` at ``CFG_SERVER_DDR5_CTRL`` over APB: HWCFG0/1 as in
+  ``doc/registers.rst``, a DDR5 timing and two DDR5 address-map registers written and read
+  back and seen on ``o_cfg``, CTRL.UNIT_CH read back and on ``o_ureg_ch``, a scrub-unit write
+  reaching channel 1 only with UNIT_CH = 1 and channel 0 only with 0, a configuration write
+  reaching both, and the counters adding two channels' beats and ACTs (160 beats and 20 ACTs
+  for 10 cycles of 8 + 8 beats and two ACTs): all passed. A package check printed
+  ``cfg_read(csr_cfg_default(CFG_SERVER_DDR5_CTRL), a)`` for every configuration address: the
+  values are those of the register page's server-ddr5 tables.
+* The register test of server-ddr5 (``regs_ddr5``, ``dv/tests/ard_test_regs_ddr5.svh``, written
+  from the register page) runs in the DDR4 configurations (the DDR5 offsets unmapped,
+  CTRL.UNIT_CH reading 0) from ``dv/tests/top_tests.txt``; at server-ddr5 it needs the
+  server-ddr5 testbench, which this tree does not have.
+

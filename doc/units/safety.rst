@@ -354,6 +354,22 @@ Supervisor (``ard_safety``, ``ard_safety_tmo``):
   the OR of them.
 * ``ard_ddrc`` ORs every channel's fault sources into ``fault_src`` (``doc/units/channel.rst``).
 
+What was run for the channels: Verilator ``-Wall`` at server-rdimm, automotive-x8 and
+server-ddr5 and slang at both DDR4 configurations report nothing in ``rtl/safety``. Two
+scratch testbenches in the build folder (not part of the suite) ran the units at
+``CFG_SERVER_DDR5_CTRL``: ``ard_dfi_seq`` with stub schedulers acknowledging after random,
+per-channel delays ran a list of RESET, WAIT, CKE_HIGH, MRS to every rank, ZQCL, RCW to rank 1
+and END: each channel received the same three MRW-form commands (bank fields of rank 0 and
+of rank 1 as ``rank_gb``, rows 0x12345, 0x12345 and 0x1ABCD), no ZQCL, CKE stayed low and the
+list ended; a software MRS with channel mask 2 reached channel 1 only and one with mask 0
+both, with mrs_ack set; a PHY update of channel 1 held channel 1 only and was acknowledged
+on channel 1 only; INIT_CTRL.mpr set INIT_STATUS[20] and started nothing. ``ard_safety`` with a
+tREFI of 40 nCK: channel 0 refreshing both ranks and channel 1 rank 0 only gave one
+refresh-watchdog pulse (channel 1, rank 1); a channel with a queued request and no command
+while the other issued gave one forward-progress pulse, none while it was held; a controller
+update of channel 1 without acknowledge gave one TMO_CTRLUPD pulse. All checks passed. No
+top-level test drives two channels (the server-ddr5 testbench is not in this tree).
+
 Interfaces and interface notes
 ==============================
 

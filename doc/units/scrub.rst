@@ -145,6 +145,17 @@ interrupts.
 
 With one channel everything is as described above.
 
+What was run for the channels: Verilator ``-Wall`` (three configurations) and slang (both DDR4
+configurations) report nothing in ``ard_errlog`` or ``ard_errlog_dev``. A scratch testbench in
+the build folder (not part of the suite) ran ``ard_errlog`` at ``CFG_SERVER_DDR5_CTRL``: a CE
+report of channel 0, a UE report of channel 1 and a CA alert of channel 1 in one cycle gave
+the first record CE with channel 0, the three status bits and an overflow of 2; a later CA
+alert of channel 1 gave a latest record naming channel 1; three CEs of device 5 in rank 1 on
+channel 1 (threshold 3) marked device 5 on channel 1 only (``o_dev_mark[1]``, DEV_MARK with
+UNIT_CH = 1 read 0x20, with UNIT_CH = 0 read 0); DEV_CE_SEL written through channel 1 left
+channel 0's, and channel 1's counter of the device read 3. All checks passed. No top-level test
+drives two channels.
+
 Patrol scrub
 ============
 
