@@ -204,6 +204,23 @@ module ard_errlog
   // ---------------------------------------------------------------------------------------------
   reg_data_t [NCH-1:0] dev_rdata_ch;
   reg_data_t           dev_rdata;
+  logic [NCH-1:0]      dev_sel;       // the channel of the device registers (CTRL.UNIT_CH)
+
+  // With one channel the device registers are that channel's, whatever i_ureg_ch holds.
+  if (NCH > 1) begin : g_dev_sel
+    always_comb begin
+      for (int c = 0; c < NCH; c++) begin
+        dev_sel[c] = (int'(i_ureg_ch) == c);
+      end
+    end
+  end else begin : g_dev_one
+    // verilator lint_off UNUSEDSIGNAL
+    // (one channel: i_ureg_ch selects nothing)
+    logic unused_ch;
+    assign unused_ch = |i_ureg_ch;
+    // verilator lint_on UNUSEDSIGNAL
+    assign dev_sel = 1'b1;
+  end
 
   for (genvar c = 0; c < NCH; c++) begin : g_dev
     logic ce_valid;
@@ -211,7 +228,7 @@ module ard_errlog
 
     assign ce_valid = rep_vld_r[c] && (rep_r[c].cls == ERR_CE) &&
         (int'(rep_r[c].err_dev) < CFG.NUM_DEV);
-    assign dev_wr_valid = i_reg_wr_valid && (int'(i_ureg_ch) == c);
+    assign dev_wr_valid = i_reg_wr_valid && dev_sel[c];
 
     ard_errlog_dev #(
       .CFG(CFG)
@@ -239,7 +256,7 @@ module ard_errlog
   always_comb begin : p_dev_rdata
     dev_rdata = '0;
     for (int c = 0; c < NCH; c++) begin
-      if (int'(i_ureg_ch) == c) begin
+      if (dev_sel[c]) begin
         dev_rdata = dev_rdata_ch[c];
       end
     end
