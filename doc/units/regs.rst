@@ -161,7 +161,11 @@ What was run
   ``cfg_read(csr_cfg_default(CFG_SERVER_DDR5_CTRL), a)`` for every configuration address: the
   values are those of the register page's server-ddr5 tables.
 * The register test of server-ddr5 (``regs_ddr5``, ``dv/tests/ard_test_regs_ddr5.svh``, written
-  from the register page) runs in the DDR4 configurations (the DDR5 offsets unmapped,
-  CTRL.UNIT_CH reading 0) from ``dv/tests/top_tests.txt``; at server-ddr5 it needs the
-  server-ddr5 testbench, which this tree does not have.
+  from the register page) is listed for both DDR4 configurations in ``dv/tests/top_tests.txt``
+  (there it checks the DDR5 offsets unmapped and CTRL.UNIT_CH reading 0); at server-ddr5 it
+  needs the server-ddr5 testbench, which this tree does not have. The testbench with the test
+  class compiles (Verilator ``--lint-only`` of ``tb_top`` at automotive-x8).
+* Not run on this tree: every top-level test (``regs``, ``regs_ddr5``, ``sw_driver``,
+  ``perf_cnt`` and the others that touch these registers); no simulation slot of the host
+  became free for it in the time of the change.
 

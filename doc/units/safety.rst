@@ -368,7 +368,9 @@ tREFI of 40 nCK: channel 0 refreshing both ranks and channel 1 rank 0 only gave 
 refresh-watchdog pulse (channel 1, rank 1); a channel with a queued request and no command
 while the other issued gave one forward-progress pulse, none while it was held; a controller
 update of channel 1 without acknowledge gave one TMO_CTRLUPD pulse. All checks passed. No
-top-level test drives two channels (the server-ddr5 testbench is not in this tree).
+top-level test drives two channels (the server-ddr5 testbench is not in this tree). Not run on this tree: the DDR4 top-level
+tests of these units (no simulation slot of the host became free for them in the time of the
+change).
 
 Interfaces and interface notes
 ==============================

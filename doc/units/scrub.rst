@@ -154,7 +154,9 @@ alert of channel 1 gave a latest record naming channel 1; three CEs of device 5 
 channel 1 (threshold 3) marked device 5 on channel 1 only (``o_dev_mark[1]``, DEV_MARK with
 UNIT_CH = 1 read 0x20, with UNIT_CH = 0 read 0); DEV_CE_SEL written through channel 1 left
 channel 0's, and channel 1's counter of the device read 3. All checks passed. No top-level test
-drives two channels.
+drives two channels. Not run on this tree: the DDR4 top-level
+tests of these units (no simulation slot of the host became free for them in the time of the
+change).
 
 Patrol scrub
 ============
