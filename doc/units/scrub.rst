@@ -122,6 +122,42 @@ state is DEV_MARK_MARGIN[0], readable at any time; the fault output stays assert
 entry until software clears the collector's status, which is its acknowledgement of the
 degraded coverage (it enabled the state in the first place).
 
+Channels (server-ddr5)
+======================
+
+With more than one channel (``cfg_t.NUM_CH``) the error log takes one decoder report and one
+set of error pulses (write buffer, encoder parity, read valid, CA and CRC alerts, monitor) per
+channel; the ports' parity errors are shared and count as channel 0's. Every report and pulse
+sets its class's status bit. The record of a cycle is chosen as above, the decoder reports
+first (channel 0's before channel 1's); the other errors of the cycle count as overflow. A
+record names its channel in ELOG_*_INFO[28] (the subchannel at server-ddr5, 0 with one
+channel): the channel of its report, or for a pulse class the lowest channel that had it.
+
+``ard_errlog_dev`` is instantiated once per channel: each channel has its own device CE
+counters, leak, threshold crossing, DEV_MARK bitmap and margin policy, and its marks go to its
+own decoders (``o_dev_mark[c]``): a mark names a device of one subchannel. The registers of
+0x880-0x8AC (DEV_CE_*, DEV_MARK*) reach the channel of CTRL.UNIT_CH (``doc/registers.rst``,
+"Per-channel unit registers"); the log records and ELOG_* are shared. The device CE counter of
+a line is chosen by the rank of its bank (``gb_rank`` of the global bank index), so the DDR5
+line address, whose rank is a bit of the global bank index, counts in the right rank.
+The mark, refused-mark and degraded pulses of the channels are ORed into the fault sources and
+interrupts.
+
+With one channel everything is as described above.
+
+What was run for the channels: Verilator ``-Wall`` (three configurations) and slang (both DDR4
+configurations) report nothing in ``ard_errlog`` or ``ard_errlog_dev``. A scratch testbench in
+the build folder (not part of the suite) ran ``ard_errlog`` at ``CFG_SERVER_DDR5_CTRL``: a CE
+report of channel 0, a UE report of channel 1 and a CA alert of channel 1 in one cycle gave
+the first record CE with channel 0, the three status bits and an overflow of 2; a later CA
+alert of channel 1 gave a latest record naming channel 1; three CEs of device 5 in rank 1 on
+channel 1 (threshold 3) marked device 5 on channel 1 only (``o_dev_mark[1]``, DEV_MARK with
+UNIT_CH = 1 read 0x20, with UNIT_CH = 0 read 0); DEV_CE_SEL written through channel 1 left
+channel 0's, and channel 1's counter of the device read 3. All checks passed. No top-level test
+drives two channels. Not run on this tree: the DDR4 top-level
+tests of these units (no simulation slot of the host became free for them in the time of the
+change).
+
 Patrol scrub
 ============
 

@@ -21,8 +21,11 @@ module ard_ddrc
   import ard_refresh_regs_pkg::*;
   import ard_scrub_regs_pkg::*;
   import ard_safety_regs_pkg::*;
+  import ard_ddr5_cmd_pkg::D5_CA_W;
 #(
-  parameter cfg_t CFG = CFG_SERVER_RDIMM
+  parameter cfg_t CFG = CFG_SERVER_RDIMM,
+  // DFI command word of a phase: A17..A0 (DDR4) or CA[13:0] (DDR5)
+  localparam int unsigned DFI_CMD_W = (CFG.PROTO == PROTO_DDR5) ? D5_CA_W : DFI_ADDR_W
 ) (
   // AXI ports, each in its own clock domain
   input  logic [CFG.NUM_PORTS-1:0]                          i_aclk,
@@ -84,42 +87,44 @@ module ard_ddrc
   // Controller and DFI clock domain
   input  logic                                              i_clk,
   input  logic                                              i_rst_n,
-  // DFI command interface, per phase
-  output logic [DFI_PHASES-1:0][DFI_ADDR_W-1:0]             o_dfi_address,
-  output logic [DFI_PHASES-1:0][BA_W-1:0]                   o_dfi_bank,
-  output logic [DFI_PHASES-1:0][BG_W-1:0]                   o_dfi_bg,
-  output logic [DFI_PHASES-1:0]                             o_dfi_act_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_ras_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_cas_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_we_n,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_cs_n,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_cke,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_odt,
-  output logic [DFI_PHASES-1:0]                             o_dfi_reset_n,
-  output logic [DFI_PHASES-1:0]                             o_dfi_parity_in,
-  input  logic [DFI_PHASES-1:0]                             i_dfi_alert_n,
-  // DFI write data
-  output logic [CFG.DFI_DATA_W-1:0]                         o_dfi_wrdata,
-  output logic [DFI_PHASES-1:0]                             o_dfi_wrdata_en,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_wrdata_cs_n,
-  // DFI read data
-  output logic [DFI_PHASES-1:0]                             o_dfi_rddata_en,
-  output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0]          o_dfi_rddata_cs_n,
-  input  logic [CFG.DFI_DATA_W-1:0]                         i_dfi_rddata,
-  input  logic [DFI_PHASES-1:0]                             i_dfi_rddata_valid,
-  // DFI initialization, update and low-power handshakes
-  output logic                                              o_dfi_init_start,
-  input  logic                                              i_dfi_init_complete,
-  output logic                                              o_dfi_ctrlupd_req,
-  input  logic                                              i_dfi_ctrlupd_ack,
-  input  logic                                              i_dfi_phyupd_req,
-  input  logic [1:0]                                        i_dfi_phyupd_type,
-  output logic                                              o_dfi_phyupd_ack,
-  output logic                                              o_dfi_lp_ctrl_req,
-  output logic                                              o_dfi_lp_data_req,
-  output logic [3:0]                                        o_dfi_lp_wakeup,
-  input  logic                                              i_dfi_lp_ack,
-  output logic                                              o_dfi_dram_clk_disable,
+  // DFI of each channel (index [c], outermost; one channel in the DDR4 configurations)
+  // Command interface, per phase: the command word is A17..A0 at DDR4 and CA[13:0] at DDR5;
+  // bank, bank group, ACT_n, RAS_n, CAS_n, WE_n, CKE and ODT are DDR4 pins (inactive at DDR5).
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][DFI_CMD_W-1:0]     o_dfi_address,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][BA_W-1:0]          o_dfi_bank,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][BG_W-1:0]          o_dfi_bg,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_act_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_ras_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_cas_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_we_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_cs_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_cke,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_odt,
+  output logic [DFI_PHASES-1:0]                                    o_dfi_reset_n,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_parity_in,
+  input  logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    i_dfi_alert_n,
+  // Write data of each channel
+  output logic [CFG.NUM_CH-1:0][CFG.DFI_DATA_W-1:0]                o_dfi_wrdata,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_wrdata_en,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_wrdata_cs_n,
+  // Read data of each channel
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    o_dfi_rddata_en,
+  output logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_rddata_cs_n,
+  input  logic [CFG.NUM_CH-1:0][CFG.DFI_DATA_W-1:0]                i_dfi_rddata,
+  input  logic [CFG.NUM_CH-1:0][DFI_PHASES-1:0]                    i_dfi_rddata_valid,
+  // Initialization handshake (one for the block); update and low-power handshakes per channel
+  output logic                                                     o_dfi_init_start,
+  input  logic                                                     i_dfi_init_complete,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_ctrlupd_req,
+  input  logic [CFG.NUM_CH-1:0]                                    i_dfi_ctrlupd_ack,
+  input  logic [CFG.NUM_CH-1:0]                                    i_dfi_phyupd_req,
+  input  logic [CFG.NUM_CH-1:0][1:0]                               i_dfi_phyupd_type,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_phyupd_ack,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_lp_ctrl_req,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_lp_data_req,
+  output logic [CFG.NUM_CH-1:0][3:0]                               o_dfi_lp_wakeup,
+  input  logic [CFG.NUM_CH-1:0]                                    i_dfi_lp_ack,
+  output logic [CFG.NUM_CH-1:0]                                    o_dfi_dram_clk_disable,
   // Quiesce handshake
   input  logic                                              i_quiesce_req,
   output logic                                              o_quiesce_ack,
@@ -190,8 +195,10 @@ module ard_ddrc
   // Registers
   // ---------------------------------------------------------------------------------------------
   csr_cfg_t   cfg;
-  csr_event_t event_s;
+  csr_event_t [NCH-1:0]    event_s;       // counter events of each channel
   logic                    reg_wr_valid;
+  logic [NCH-1:0]          reg_wr_ch_valid;  // the write pulse as each channel's units see it
+  logic [UNIT_CH_W-1:0]    ureg_ch;          // channel of the unit registers (CTRL.UNIT_CH)
   logic [APB_ADDR_W-1:0]   reg_wr_addr;
   logic [APB_DATA_W-1:0]   reg_wr_data;
   logic [APB_DATA_W/8-1:0] reg_wr_strb;
@@ -225,6 +232,8 @@ module ard_ddrc
     .o_reg_wr_strb  (reg_wr_strb),
     .o_ureg_addr    (ureg_addr),
     .i_ureg_rdata   (ureg_rdata),
+    .o_ureg_ch      (ureg_ch),
+    .o_reg_wr_ch_valid (reg_wr_ch_valid),
     .i_event        (event_s),
     .i_unit_irq     (unit_irq),
     .o_irq          (o_irq)
@@ -586,30 +595,35 @@ module ard_ddrc
   logic [NCH-1:0]                        ch_queued;
   logic [NCH-1:0]                        ch_quiesce_ack;
   dec_report_t [NCH-1:0]                 dec_report;    // one report per decoded line
-  dev_mark_t                             dev_mark;      // devices marked failed, to the decoders
+  dev_mark_t [NCH-1:0]                   dev_mark;      // devices marked failed, per channel
+  // verilator lint_off UNUSEDSIGNAL
+  // (the supervisor watches the row commands' fields that name a command and its rank)
   row_cmd_t [NCH-1:0]                    row_cmd;       // the scheduler's commands
   col_cmd_t [NCH-1:0]                    col_cmd;
+  // verilator lint_on UNUSEDSIGNAL
   // The DFI sequencer: its requester in the row slot and its MPR read in the column slot
   logic                                  seq_init_done;
-  logic                                  seq_mnt_valid;
-  row_cmd_t                              seq_mnt_cmd;
-  logic                                  seq_mnt_urgent;
+  logic [NCH-1:0]                        seq_mnt_valid;     // one maintenance port per channel
+  row_cmd_t [NCH-1:0]                    seq_mnt_cmd;
+  logic [NCH-1:0]                        seq_mnt_urgent;
   logic [NCH-1:0]                        seq_mnt_ack;
-  logic                                  seq_refresh_hold;
+  logic [NCH-1:0]                        seq_refresh_hold;
   logic                                  seq_reset_n;
   logic [NR-1:0]                         seq_cke;
   col_cmd_t                              seq_mpr_rd_cmd;
   logic                                  seq_mpr_rd_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // (the MPR read is DDR4's and runs on channel 0 only)
   logic [NCH-1:0]                        seq_mpr_rd_ack;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                  seq_mpr_rd_window;
-  logic                                  halt_seq;
+  logic [NCH-1:0]                        halt_seq;          // the sequencer holds issue
   logic                                  halt_fault;
   logic                                  port_wr_grant;  // a port write granted by the arbiter
   // DFI outputs of each channel
-  logic [NCH-1:0][DFI_PHASES-1:0][DFI_ADDR_W-1:0] ch_dfi_address;
+  // A DDR5 channel drives its DDR4 address bus inactive; the top level sends its CA word.
   // verilator lint_off UNUSEDSIGNAL
-  // (the DDR5 CA word of a channel, zero at DDR4: this top level has no CA port)
-  logic [NCH-1:0][DFI_PHASES-1:0][ard_ddr5_cmd_pkg::D5_CA_W-1:0] ch_dfi_ca;
+  logic [NCH-1:0][DFI_PHASES-1:0][DFI_ADDR_W-1:0] ch_dfi_address;
   // verilator lint_on UNUSEDSIGNAL
   logic [NCH-1:0][DFI_PHASES-1:0][BA_W-1:0]       ch_dfi_bank;
   logic [NCH-1:0][DFI_PHASES-1:0][BG_W-1:0]       ch_dfi_bg;
@@ -631,6 +645,11 @@ module ard_ddrc
   logic [NCH-1:0]                                 ch_dfi_lp_data_req;
   logic [NCH-1:0][3:0]                            ch_dfi_lp_wakeup;
   logic [NCH-1:0]                                 ch_dfi_dram_clk_disable;
+  // The DDR5 CA word of each channel (zero at DDR4, where the command word is the address).
+  // verilator lint_off UNUSEDSIGNAL
+  // (at DDR4 the CA word is not sent)
+  logic [NCH-1:0][DFI_PHASES-1:0][D5_CA_W-1:0]    ch_dfi_ca;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign port_wr_grant = |(wr_req_valid & wr_req_ready);
 
@@ -645,7 +664,7 @@ module ard_ddrc
       .i_clk                    (i_clk),
       .i_rst_n                  (be_rst_n),
       .i_cfg                    (cfg),
-      .i_reg_wr_valid           (reg_wr_valid),
+      .i_reg_wr_valid           (reg_wr_ch_valid[c]),
       .i_reg_wr_addr            (reg_wr_addr),
       .i_reg_wr_data            (reg_wr_data),
       .i_reg_wr_strb            (reg_wr_strb),
@@ -728,7 +747,7 @@ module ard_ddrc
       .i_port_quiet             (port_quiet),
       .o_port_gate              (ch_port_gate[c]),
       .o_dec_report             (dec_report[c]),
-      .i_dev_mark               (dev_mark),
+      .i_dev_mark               (dev_mark[c]),
       .o_fault_src              (ch_fault_src[c]),
       .i_halt_fault             (halt_fault),
       .i_fs_stop                (fs_stop),
@@ -736,19 +755,19 @@ module ard_ddrc
       .o_row_cmd                (row_cmd[c]),
       .o_col_cmd                (col_cmd[c]),
       .o_queued                 (ch_queued[c]),
-      .i_seq_halt               (halt_seq),
-      .i_seq_refresh_hold       (seq_refresh_hold),
+      .i_seq_halt               (halt_seq[c]),
+      .i_seq_refresh_hold       (seq_refresh_hold[c]),
       .i_seq_init_done          (seq_init_done),
       .i_seq_reset_n            (seq_reset_n),
       .i_seq_cke                (seq_cke),
-      .i_seq_mnt_valid          (seq_mnt_valid),
-      .i_seq_mnt_cmd            (seq_mnt_cmd),
-      .i_seq_mnt_urgent         (seq_mnt_urgent),
+      .i_seq_mnt_valid          (seq_mnt_valid[c]),
+      .i_seq_mnt_cmd            (seq_mnt_cmd[c]),
+      .i_seq_mnt_urgent         (seq_mnt_urgent[c]),
       .o_seq_mnt_ack            (seq_mnt_ack[c]),
-      .i_seq_mpr_rd_valid       (seq_mpr_rd_valid),
+      .i_seq_mpr_rd_valid       (seq_mpr_rd_valid && (c == 0)),
       .i_seq_mpr_rd_cmd         (seq_mpr_rd_cmd),
       .o_seq_mpr_rd_ack         (seq_mpr_rd_ack[c]),
-      .i_seq_mpr_rd_window      (seq_mpr_rd_window),
+      .i_seq_mpr_rd_window      (seq_mpr_rd_window && (c == 0)),
       .o_dfi_address            (ch_dfi_address[c]),
       .o_dfi_ca                 (ch_dfi_ca[c]),
       .o_dfi_bank               (ch_dfi_bank[c]),
@@ -762,54 +781,69 @@ module ard_ddrc
       .o_dfi_odt                (ch_dfi_odt[c]),
       .o_dfi_reset_n            (ch_dfi_reset_n[c]),
       .o_dfi_parity_in          (ch_dfi_parity_in[c]),
-      .i_dfi_alert_n            (i_dfi_alert_n),
+      .i_dfi_alert_n            (i_dfi_alert_n[c]),
       .o_dfi_wrdata             (ch_dfi_wrdata[c]),
       .o_dfi_wrdata_en          (ch_dfi_wrdata_en[c]),
       .o_dfi_wrdata_cs_n        (ch_dfi_wrdata_cs_n[c]),
       .o_dfi_rddata_en          (ch_dfi_rddata_en[c]),
       .o_dfi_rddata_cs_n        (ch_dfi_rddata_cs_n[c]),
-      .i_dfi_rddata             (i_dfi_rddata),
-      .i_dfi_rddata_valid       (i_dfi_rddata_valid),
+      .i_dfi_rddata             (i_dfi_rddata[c]),
+      .i_dfi_rddata_valid       (i_dfi_rddata_valid[c]),
       .o_dfi_lp_ctrl_req        (ch_dfi_lp_ctrl_req[c]),
       .o_dfi_lp_data_req        (ch_dfi_lp_data_req[c]),
       .o_dfi_lp_wakeup          (ch_dfi_lp_wakeup[c]),
-      .i_dfi_lp_ack             (i_dfi_lp_ack),
+      .i_dfi_lp_ack             (i_dfi_lp_ack[c]),
       .o_dfi_dram_clk_disable   (ch_dfi_dram_clk_disable[c]),
       .i_quiesce_req            (i_quiesce_req),
       .o_quiesce_ack            (ch_quiesce_ack[c])
     );
   end
 
-  // The DFI ports of this top level are those of one channel (the DDR4 configurations).
-  assign o_dfi_address          = ch_dfi_address[0];
-  assign o_dfi_bank             = ch_dfi_bank[0];
-  assign o_dfi_bg               = ch_dfi_bg[0];
-  assign o_dfi_act_n            = ch_dfi_act_n[0];
-  assign o_dfi_ras_n            = ch_dfi_ras_n[0];
-  assign o_dfi_cas_n            = ch_dfi_cas_n[0];
-  assign o_dfi_we_n             = ch_dfi_we_n[0];
-  assign o_dfi_cs_n             = ch_dfi_cs_n[0];
-  assign o_dfi_cke              = ch_dfi_cke[0];
-  assign o_dfi_odt              = ch_dfi_odt[0];
+  // DFI of each channel. The command word is the channel's DDR4 address bus, or its DDR5 CA.
+  for (genvar c = 0; c < NCH; c++) begin : g_ch_dfi
+    if (CFG.PROTO == PROTO_DDR5) begin : g_ca
+      assign o_dfi_address[c] = ch_dfi_ca[c];
+    end else begin : g_addr
+      assign o_dfi_address[c] = ch_dfi_address[c];
+    end
+  end
+  assign o_dfi_bank             = ch_dfi_bank;
+  assign o_dfi_bg               = ch_dfi_bg;
+  assign o_dfi_act_n            = ch_dfi_act_n;
+  assign o_dfi_ras_n            = ch_dfi_ras_n;
+  assign o_dfi_cas_n            = ch_dfi_cas_n;
+  assign o_dfi_we_n             = ch_dfi_we_n;
+  assign o_dfi_cs_n             = ch_dfi_cs_n;
+  assign o_dfi_cke              = ch_dfi_cke;
+  assign o_dfi_odt              = ch_dfi_odt;
+  assign o_dfi_parity_in        = ch_dfi_parity_in;
+  assign o_dfi_wrdata           = ch_dfi_wrdata;
+  assign o_dfi_wrdata_en        = ch_dfi_wrdata_en;
+  assign o_dfi_wrdata_cs_n      = ch_dfi_wrdata_cs_n;
+  assign o_dfi_rddata_en        = ch_dfi_rddata_en;
+  assign o_dfi_rddata_cs_n      = ch_dfi_rddata_cs_n;
+  assign o_dfi_lp_ctrl_req      = ch_dfi_lp_ctrl_req;
+  assign o_dfi_lp_data_req      = ch_dfi_lp_data_req;
+  assign o_dfi_lp_wakeup        = ch_dfi_lp_wakeup;
+  assign o_dfi_dram_clk_disable = ch_dfi_dram_clk_disable;
+  // One RESET_n for the DRAM (the RDIMM at DDR5): every channel drives the DFI sequencer's
+  // level, so channel 0's is the block's (assertion below).
   assign o_dfi_reset_n          = ch_dfi_reset_n[0];
-  assign o_dfi_parity_in        = ch_dfi_parity_in[0];
-  assign o_dfi_wrdata           = ch_dfi_wrdata[0];
-  assign o_dfi_wrdata_en        = ch_dfi_wrdata_en[0];
-  assign o_dfi_wrdata_cs_n      = ch_dfi_wrdata_cs_n[0];
-  assign o_dfi_rddata_en        = ch_dfi_rddata_en[0];
-  assign o_dfi_rddata_cs_n      = ch_dfi_rddata_cs_n[0];
-  assign o_dfi_lp_ctrl_req      = ch_dfi_lp_ctrl_req[0];
-  assign o_dfi_lp_data_req      = ch_dfi_lp_data_req[0];
-  assign o_dfi_lp_wakeup        = ch_dfi_lp_wakeup[0];
-  assign o_dfi_dram_clk_disable = ch_dfi_dram_clk_disable[0];
 
   // Quiesce: the ports stop while any channel drains; acknowledged when every channel has.
   assign refresh_port_gate = |ch_port_gate;
   assign o_quiesce_ack     = &ch_quiesce_ack;
 
   // ---------------------------------------------------------------------------------------------
-  // Error log, device CE counters and device marks (the reports of channel 0)
+  // Error log, device CE counters and device marks (the reports of every channel)
   // ---------------------------------------------------------------------------------------------
+  logic [NCH-1:0]                elog_wbuf_ce;
+  logic [NCH-1:0]                elog_wbuf_ue;
+  logic [NCH-1:0]                elog_enc_par;
+  logic [NCH-1:0]                elog_rd_valid;
+  logic [NCH-1:0]                elog_ca_alert;
+  logic [NCH-1:0]                elog_crc_alert;
+  logic [NCH-1:0]                elog_cim_viol;
   logic                          errlog_fault_dev_mark;
   reg_data_t                     errlog_reg_rdata;
   logic                          errlog_irq_elog;
@@ -817,6 +851,18 @@ module ard_ddrc
   logic                          errlog_fault_degraded;
   logic                          errlog_irq_mark_refused;
   logic                          errlog_irq_degraded;
+  always_comb begin
+    for (int c = 0; c < NCH; c++) begin
+      elog_wbuf_ce[c]   = ch_fault_src[c].wbuf_ce;
+      elog_wbuf_ue[c]   = ch_fault_src[c].wbuf_ue;
+      elog_enc_par[c]   = ch_fault_src[c].enc_par;
+      elog_rd_valid[c]  = ch_fault_src[c].rd_valid;
+      elog_ca_alert[c]  = ch_fault_src[c].ca_alert;
+      elog_crc_alert[c] = ch_fault_src[c].crc_alert;
+      elog_cim_viol[c]  = ch_fault_src[c].cim_viol;
+    end
+  end
+
   ard_errlog #(
     .CFG(CFG)
   ) u_errlog (
@@ -828,16 +874,17 @@ module ard_ddrc
     .i_reg_wr_data    (reg_wr_data),
     .i_reg_wr_strb    (reg_wr_strb),
     .i_ureg_addr      (ureg_addr),
+    .i_ureg_ch        (ureg_ch),
     .o_reg_rdata      (errlog_reg_rdata),
-    .i_dec_report     (dec_report[0]),
-    .i_wbuf_ce        (ch_fault_src[0].wbuf_ce),
-    .i_wbuf_ue        (ch_fault_src[0].wbuf_ue),
-    .i_enc_par_err    (ch_fault_src[0].enc_par),
+    .i_dec_report     (dec_report),
+    .i_wbuf_ce        (elog_wbuf_ce),
+    .i_wbuf_ue        (elog_wbuf_ue),
+    .i_enc_par_err    (elog_enc_par),
     .i_port_par_err   (port_par_err),
-    .i_rd_valid_err   (ch_fault_src[0].rd_valid),
-    .i_ca_alert       (ch_fault_src[0].ca_alert),
-    .i_crc_alert      (ch_fault_src[0].crc_alert),
-    .i_cim_viol       (ch_fault_src[0].cim_viol),
+    .i_rd_valid_err   (elog_rd_valid),
+    .i_ca_alert       (elog_ca_alert),
+    .i_crc_alert      (elog_crc_alert),
+    .i_cim_viol       (elog_cim_viol),
     .o_dev_mark       (dev_mark),
     .o_fault_dev_mark (errlog_fault_dev_mark),
     .o_fault_degraded (errlog_fault_degraded),
@@ -862,6 +909,36 @@ module ard_ddrc
   logic          sup_wdog_refresh;
   logic          sup_wdog_progress;
   fault_src_t    fault_src;
+  // DFI update handshakes, the channels' commands and their watch, per channel (the DFI ports
+  // of this top level are channel 0's)
+  logic [NCH-1:0]       dfi_ctrlupd_req;
+  logic [NCH-1:0]       dfi_ctrlupd_ack;
+  logic [NCH-1:0]       dfi_phyupd_req;
+  logic [NCH-1:0][1:0]  dfi_phyupd_type;
+  logic [NCH-1:0]       dfi_phyupd_ack;
+  logic [NCH-1:0]       sup_tmo_ctrlupd_ch;
+  logic [NCH-1:0]       seq_row_srx;
+  logic [NCH-1:0]       seq_col_valid;
+  tim_cfg_t             sup_tim;            // tREFI of the protocol for the refresh watchdog
+
+  assign dfi_ctrlupd_ack    = i_dfi_ctrlupd_ack;
+  assign dfi_phyupd_req     = i_dfi_phyupd_req;
+  assign dfi_phyupd_type    = i_dfi_phyupd_type;
+  assign o_dfi_ctrlupd_req  = dfi_ctrlupd_req;
+  assign o_dfi_phyupd_ack   = dfi_phyupd_ack;
+  // The supervisor's acknowledge timeout withdraws the controller update of every channel.
+  assign sup_tmo_ctrlupd_ch = {NCH{sup_tmo_ctrlupd}};
+
+  always_comb begin
+    for (int c = 0; c < NCH; c++) begin
+      seq_row_srx[c]   = row_cmd[c].valid && (row_cmd[c].cmd == CMD_SRX);
+      seq_col_valid[c] = col_cmd[c].valid;
+    end
+    sup_tim = cfg.tim;
+    if (CFG.PROTO == PROTO_DDR5) begin
+      sup_tim.refi = cfg.d5_tim.refi;
+    end
+  end
 
   ard_dfi_seq #(
     .CFG(CFG)
@@ -878,25 +955,25 @@ module ard_ddrc
     .o_reg_rdata         (seq_reg_rdata),
     .o_dfi_init_start    (o_dfi_init_start),
     .i_dfi_init_complete (i_dfi_init_complete),
-    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
-    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
-    .o_dfi_phyupd_ack    (o_dfi_phyupd_ack),
-    .o_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
-    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
-    .i_ctrlupd_tmo       (sup_tmo_ctrlupd),
+    .i_dfi_phyupd_req    (dfi_phyupd_req),
+    .i_dfi_phyupd_type   (dfi_phyupd_type),
+    .o_dfi_phyupd_ack    (dfi_phyupd_ack),
+    .o_dfi_ctrlupd_req   (dfi_ctrlupd_req),
+    .i_dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
+    .i_ctrlupd_tmo       (sup_tmo_ctrlupd_ch),
     .o_mnt_valid         (seq_mnt_valid),
     .o_mnt_cmd           (seq_mnt_cmd),
     .o_mnt_urgent        (seq_mnt_urgent),
-    .i_mnt_ack           (seq_mnt_ack[0]),
-    .i_row_srx           (row_cmd[0].valid && (row_cmd[0].cmd == CMD_SRX)),
+    .i_mnt_ack           (seq_mnt_ack),
+    .i_row_srx           (seq_row_srx),
     .i_row_ref           (row_cmd[0].valid && (row_cmd[0].cmd == CMD_REF)),
     .i_row_rank          (row_cmd[0].rank),
-    .i_col_valid         (col_cmd[0].valid),
+    .i_col_valid         (seq_col_valid),
     .o_mpr_rd_valid      (seq_mpr_rd_valid),
     .o_mpr_rd_cmd        (seq_mpr_rd_cmd),
     .i_mpr_rd_ack        (seq_mpr_rd_ack[0]),
-    .i_dfi_rddata        (i_dfi_rddata),
-    .i_dfi_rddata_valid  (i_dfi_rddata_valid),
+    .i_dfi_rddata        (i_dfi_rddata[0]),
+    .i_dfi_rddata_valid  (i_dfi_rddata_valid[0]),
     .o_refresh_hold      (seq_refresh_hold),
     .o_mpr_rd_window     (seq_mpr_rd_window),
     .o_reset_n           (seq_reset_n),
@@ -929,7 +1006,7 @@ module ard_ddrc
   ) u_safety (
     .i_clk               (i_clk),
     .i_rst_n             (rst_n),
-    .i_tim               (cfg.tim),
+    .i_tim               (sup_tim),
     .i_dfi               (cfg.dfi),
     .i_reg_wr_valid      (reg_wr_valid),
     .i_reg_wr_addr       (reg_wr_addr),
@@ -940,14 +1017,15 @@ module ard_ddrc
     .i_fault_src         (fault_src),
     .i_dfi_init_start    (o_dfi_init_start),
     .i_dfi_init_complete (i_dfi_init_complete),
-    .i_dfi_ctrlupd_req   (o_dfi_ctrlupd_req),
-    .i_dfi_ctrlupd_ack   (i_dfi_ctrlupd_ack),
-    .i_dfi_phyupd_req    (i_dfi_phyupd_req),
-    .i_dfi_phyupd_type   (i_dfi_phyupd_type),
-    .i_dfi_phyupd_ack    (o_dfi_phyupd_ack),
-    .i_row_cmd           (row_cmd[0]),
-    .i_col_valid         (col_cmd[0].valid),
+    .i_dfi_ctrlupd_req   (dfi_ctrlupd_req),
+    .i_dfi_ctrlupd_ack   (dfi_ctrlupd_ack),
+    .i_dfi_phyupd_req    (dfi_phyupd_req),
+    .i_dfi_phyupd_type   (dfi_phyupd_type),
+    .i_dfi_phyupd_ack    (dfi_phyupd_ack),
+    .i_row_cmd           (row_cmd),
+    .i_col_valid         (seq_col_valid),
     .i_queued            ((|ch_queued) || (|port_busy)),
+    .i_ch_queued         (ch_queued),
     .i_seq_hold          (halt_seq),
     .i_init_done         (seq_init_done),
     .o_port_tick         (wdog_tick),
@@ -976,21 +1054,28 @@ module ard_ddrc
   assign safety_reg_rdata = seq_reg_rdata | sup_reg_rdata;
 
   // ---------------------------------------------------------------------------------------------
-  // Events to the register file: channel 0's and the arbiter's and ports'
+  // Events to the register file: each channel's, with the arbiter's and ports' in channel 0's
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    event_s              = ch_event[0];
-    event_s.fwd          = fwd_event;
-    event_s.port_par_err = |port_par_err;
+    for (int c = 0; c < NCH; c++) begin
+      event_s[c]              = ch_event[c];
+      event_s[c].fwd          = 1'b0;
+      event_s[c].port_par_err = 1'b0;
+    end
+    event_s[0].fwd          = fwd_event;
+    event_s[0].port_par_err = |port_par_err;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Unit-owned registers: each unit returns zero outside its own addresses
+  // Unit-owned registers: each unit returns zero outside its own addresses; of the channels'
+  // units, those of the channel in CTRL.UNIT_CH
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     ureg_rdata = errlog_reg_rdata | safety_reg_rdata | port_reg_rdata;
     for (int c = 0; c < NCH; c++) begin
-      ureg_rdata = ureg_rdata | ch_reg_rdata[c];
+      if (int'(ureg_ch) == c) begin
+        ureg_rdata = ureg_rdata | ch_reg_rdata[c];
+      end
     end
   end
 
@@ -1017,10 +1102,21 @@ module ard_ddrc
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("ard_ddrc: unsupported configuration");
   end
-  // The ports, the arbiter, the error log, the DFI sequencer and the supervisor take one
-  // channel's interfaces, and the DFI ports are one channel's (doc/units/channel.rst).
-  if (NCH != 1) begin : g_ch_check
-    $error("ard_ddrc: the shared units take one channel");
+  // One channel at DDR4; two subchannels at DDR5, where the arbiter routes each line by its
+  // channel-select bit (doc/units/channel.rst).
+  if (((CFG.PROTO == PROTO_DDR4) && (NCH != 1)) || ((CFG.PROTO == PROTO_DDR5) && (NCH != 2)))
+  begin : g_ch_check
+    $error("ard_ddrc: one channel at DDR4, two at DDR5");
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Every channel drives the DFI sequencer's RESET_n level, so one channel's stands for all.
+  for (genvar c = 1; c < NCH; c++) begin : g_reset_n_chk
+    assert property (@(posedge i_clk) disable iff (!rst_n) ch_dfi_reset_n[c] == ch_dfi_reset_n[0]);
+  end
+`endif
 
 endmodule
