@@ -1340,6 +1340,85 @@ table with M28's result) and ``build/mutants`` removed first, closed with::
 and ``make mutants`` exited 0; its server-rdimm schema build took 1978 s (load average 11 to
 13), M21's figure was again 55.04 % (76.55 % without the fault).
 
+server-ddr5 top level
+=====================
+
+The top-level bench at server-ddr5 (define ``ARD_CFG_SERVER_DDR5``, configuration
+``server_ddr5`` of ``dv/run_tests.py``, RTL list ``rtl/ard_server_ddr5.f``): ``tb_top``
+instantiates ``ard_ddrc_server_ddr5`` with its four AXI ports and APB, one ``ard_dfi5_if`` per
+subchannel with the DDR5 RDIMM model (``ard_ddr5_rdimm``, one ``ard_ddr5_model`` per subchannel,
+``doc/units/ddr5_model.rst``) and a test PHY for the handshakes the model does not serve
+(``dfi_init_complete`` 16 cycles after ``dfi_init_start``, ``dfi_ctrlupd_ack`` and
+``dfi_lp_ack`` 2 cycles after their requests, no PHY update). The DDR4 DFI interface and model
+are not built at server-ddr5. The DRAM timing is the DDR5-3200 set ``D5_TIM_3200`` of
+``ard_ddr5_tim_pkg``, the reset value of the DDR5 timing registers, in the device model and
+(unprogrammed) in the controller. The register setup programs only the DFI latencies of the
+model's PHY, which adds no delay: ``tphy_wrlat`` = CWL (24), ``trddata_en`` = CL - 8 (18),
+``tphy_rdlat`` = 8; CA parity and write CRC off; ``init_skip`` = 1.
+
+The scoreboard is the DDR4 one with the C++ model in its server-ddr5 mode
+(``ard_model_init_ddr5``): 64-byte lines at the line addresses of the DDR5 map (``Ddr5Map``, the
+reset map: subchannel = line-index bit 0), the same byte candidates, ordering and response
+rules. Backdoor preloads encode both codewords with ``Ddr5Codec`` into the line's subchannel;
+the predicted class of a read (when a test announces a fault) is the ``Ddr5Codec`` decoding of
+the stored burst with the announced faults applied (the worse half); the end-of-test storage
+check decodes both codewords of every line the model knows. The data-bus monitor
+``ard_perf5_mon`` counts read-valid and write-enable phases of both subchannels.
+
+=================  ==========================================================================
+test               what it checks; pass criteria (besides no scoreboard, storage, model error)
+=================  ==========================================================================
+``smoke``          port 0 writes 16 single-line and one four-line INCR burst and reads them
+                   back: 20 lines of OKAY read beats with the written data
+``ddr5_rand_mix``  all four ports over all ports' regions (preloaded): 120 full-line INCR
+                   transactions per port, then 120 of every burst kind (INCR, WRAP, FIXED,
+                   narrow sizes, unaligned starts, 25 % partial strobes: read-modify-write);
+                   every response checked against the model
+``decerr``         transactions above the 128 GiB window (DECERR, no DRAM access) interleaved
+                   with mapped ones on the same IDs: responses and same-ID order
+``backpressure``   random AW/W/AR valid delays and B/R ready low on every port, then R and B
+                   stalled for 3,000 cycles: every response correct, nothing lost
+``reset``          two resets of every domain under random traffic of all ports, with the
+                   DRAM reset held (``dram_reset`` of the model): afterwards a full pass of
+                   writes and reads; writes cut by the reset are accepted either way
+``ddr5_dev_fault`` 24 one-shot x4 device faults (flip, stuck at 0, stuck at 1) on lines of both
+                   subchannels, on beats 0-7 and 8-15 (both codewords, 2 of 4 reads), 0-7 only
+                   and 8-15 only; then a persistent device flip on all 16 beats over 3 reads of
+                   a line of each subchannel: the model predicts CE (a stuck device may be
+                   clean), every read is answered OKAY with correct data, each knob is spent
+                   on its read; at least half the faulted reads are CE
+``ddr5_addr_half`` one codeword of a line replaced (backdoor) by the codeword of another line
+                   of the subchannel, half 0 or half 1: the model predicts ADDR. Transient (the
+                   good burst restored after the first device read): OKAY with correct data
+                   after 2 to 1 + ``retry_max`` device reads; persistent: SLVERR on every beat
+                   after exactly 1 + ``retry_max`` (reset value 2) device reads
+``ddr5_swap``      swapped halves (``inject_swap_halves``): the model predicts ADDR (each half
+                   folds the other half index); transient (one read): OKAY with correct data;
+                   persistent: SLVERR after 1 + ``retry_max`` device reads
+``ddr5_perf_seq``  sequential reads from four ports (INCR 8 x 32 B, 16 outstanding per port,
+                   streams inside 8,192 preloaded lines per port): data phases of both
+                   subchannels over a window of at least 20,000 cycles opened 2,000 cycles
+                   after the first data phase; line ``PERF seq_read_util_ddr5``; target
+                   >= 90 % (architecture page, server-ddr5 targets)
+=================  ==========================================================================
+
+CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) as well
+(``dv/tests/top_tests.txt``).
+
+Cover points of server-ddr5, each reached by the directed cases above and printed by the test
+(``ddr5_dev_fault:``, ``ddr5_addr_half:``, ``ddr5_swap:`` lines) and by the scoreboard's
+predicted-class line (``SCOREBOARD: predicted lines CLEAN/CE/ADDR/POISON/UE``), not by a
+covergroup: CE in both halves, in half 0 only and in half 1 only; flip, stuck at 0 and stuck
+at 1; one-shot and persistent device faults; ADDR in half 0 and in half 1, transient (retry
+answered OKAY) and persistent (SLVERR); swapped halves transient and persistent; each of these
+on both subchannels (random lines); every burst kind on every port; DECERR between mapped
+transactions of one ID; reset under traffic with the DRAM reset; B and R stalled.
+
+Not covered at server-ddr5 yet: the DDR4 tests that use the DDR4 model's knobs or DFI monitor
+(CA errors, write CRC, ALERT_n, refresh and low-power observers, the other performance
+figures), DDR5 timing programming through the registers, marked devices, the error log's
+subchannel field and the fault outputs.
+
 CI and regression
 =================
 

@@ -41,7 +41,11 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-CONFIG_DEFINE = {"server_rdimm": "ARD_CFG_SERVER_RDIMM", "automotive_x8": "ARD_CFG_AUTOMOTIVE_X8"}
+CONFIG_DEFINE = {"server_rdimm": "ARD_CFG_SERVER_RDIMM", "automotive_x8": "ARD_CFG_AUTOMOTIVE_X8",
+                 "server_ddr5": "ARD_CFG_SERVER_DDR5"}
+# RTL file list of a configuration's top-level build (default rtl/ard_rtl.f): server-ddr5 takes
+# its own list (the shared RTL and its wrapper), as its wrapper is not in dv/tb/files.f.
+CONFIG_RTL = {"server_ddr5": "rtl/ard_server_ddr5.f"}
 # Wall-clock guard against a simulator that no longer advances: a run that reaches it fails.
 # Hangs of the design end earlier at the test's cycle watchdog; the longest server-rdimm runs
 # (refresh intervals at the test plan's tREFI) take several minutes on a loaded 8-core host.
@@ -308,7 +312,8 @@ def main():
                                                "+verilator+rand+reset+2"] + extra + tier_args))
     for cfg in sorted(used_cfgs):
         builds.append((f"top_{cfg}", build / f"top_{cfg}", "tb_top",
-                       ["-f", "rtl/ard_rtl.f", "-f", "dv/tb/files.f"], [CONFIG_DEFINE[cfg]]))
+                       ["-f", CONFIG_RTL.get(cfg, "rtl/ard_rtl.f"), "-f", "dv/tb/files.f"],
+                       [CONFIG_DEFINE[cfg]]))
     names = [r[0] for r in runs]
     dup = sorted({n for n in names if names.count(n) > 1})
     if dup:

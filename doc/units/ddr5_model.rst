@@ -155,6 +155,17 @@ style of the DDR4 model's fault API:
 ``faults_pending()`` tells how many knobs are still armed. Counters: ``n_data_faults``,
 ``n_addr_faults``, ``n_swaps``, ``n_no_valid``, ``n_extra_valid``.
 
+DRAM reset
+----------
+
+``dram_reset()`` is the devices' RESET_n: the top-level environment calls it when a test holds
+the DRAM's reset low with the controller's (the server-ddr5 ``reset`` test, as the DDR4 model
+sees RESET_n). Every bank closes in the devices and in the rank checkers, the data-bus history,
+bursts in flight, expected ``dfi_rddata_en`` phases, the ALERT_n window and a two-cycle command
+cut by the reset are dropped without a report, and decoding starts again at the next idle bus
+cycle; the stored data and the armed fault knobs are kept. The model
+does not sample ``dfi_reset_n`` itself.
+
 Not modelled
 ------------
 

@@ -536,6 +536,8 @@ void MarkPolicy::clear_counters() {
 }
 
 void Model::init(int num_dq, int dev_w, int num_ranks) {
+  ddr5 = false;
+  d5map = Ddr5Map();
   codec.configure(num_dq, dev_w);
   mark_policy.init(codec.num_dev(), dev_w, num_ranks < 1 ? 1 : num_ranks);
   marks.clear();
@@ -544,6 +546,18 @@ void Model::init(int num_dq, int dev_w, int num_ranks) {
   writes_.clear();
   mem_.clear();
   line_list_.clear();
+}
+
+void Model::init_ddr5(int num_ranks) {
+  init(32, 4, num_ranks);
+  ddr5 = true;
+}
+
+bool Model::map_line(uint64_t axi_addr, uint32_t* line_addr) const {
+  if (!ddr5) return amap.map(axi_addr, line_addr);
+  if (!d5map.map(axi_addr).mapped) return false;
+  *line_addr = d5map.line_addr(axi_addr);
+  return true;
 }
 
 LineState& Model::line_state(uint32_t line) {
@@ -745,7 +759,7 @@ std::vector<uint32_t> Model::excl_lines(uint64_t addr, int size, int len) const 
   uint64_t lb = static_cast<uint64_t>(line_bytes());
   for (uint64_t a = addr & ~(lb - 1); a < addr + total; a += lb) {
     uint32_t la = 0;
-    if (amap.map(a, &la)) out.push_back(la);
+    if (map_line(a, &la)) out.push_back(la);
   }
   return out;
 }
@@ -852,9 +866,18 @@ void ard_model_set_window(int base, int limit) {
 
 void ard_model_set_fold(int en) { g_model.fold_en = en != 0; }
 
+// Server-ddr5: the memory model keeps 64-byte lines, ard_model_map follows the DDR5 map (the
+// subchannel select bit and hash mask of ard_model_ddr5_set_map).
+void ard_model_init_ddr5(int num_ranks) { g_model.init_ddr5(num_ranks); }
+
+void ard_model_ddr5_set_map(int sel, int hash) {
+  g_model.d5map.sel = sel;
+  g_model.d5map.hash = static_cast<uint32_t>(hash);
+}
+
 int ard_model_map(long long axi_addr, int* line_addr) {
   uint32_t la = 0;
-  bool ok = g_model.amap.map(static_cast<uint64_t>(axi_addr), &la);
+  bool ok = g_model.map_line(static_cast<uint64_t>(axi_addr), &la);
   *line_addr = static_cast<int>(la);
   return ok ? 1 : 0;
 }

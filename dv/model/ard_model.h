@@ -271,10 +271,18 @@ class Model {
   void init(int num_dq, int dev_w, int num_ranks);
   RsCodec codec;
   AddrMap amap;
+  // server-ddr5 (init_ddr5): lines of 64 bytes (two codewords of the 32-pin code) mapped by
+  // d5map; line addresses in the layout of ddr5_line_addr_t. The memory model, the byte
+  // candidates and the exclusive monitor are the same for both protocols.
+  bool ddr5 = false;
+  Ddr5Map d5map;
+  void init_ddr5(int num_ranks);
+  // Line address of an AXI address under the protocol's map; false outside the map.
+  bool map_line(uint64_t axi_addr, uint32_t* line_addr) const;
   bool fold_en = true;
   std::vector<int> marks;     // devices marked failed (erasures), as the decoder applies them
   MarkPolicy mark_policy;     // the error log's marking, predicted from the specification
-  int line_bytes() const { return codec.num_dq(); }
+  int line_bytes() const { return ddr5 ? 2 * Ddr5Codec::HALF_BYTES : codec.num_dq(); }
   // Memory.
   void preload(uint32_t line, const std::vector<uint8_t>& data);
   int wr_begin(int64_t t);

@@ -239,4 +239,11 @@ package ard_model_pkg;
     output int cls1
   );
   import "DPI-C" function int ard_model_ddr5_line_selftest();
+  // Server-ddr5 memory model: 64-byte lines, ard_model_map by the DDR5 map (line addresses in
+  // the ddr5_line_addr_t layout) with its subchannel select bit and hash mask.
+  import "DPI-C" function void ard_model_init_ddr5(input int num_ranks);
+  import "DPI-C" function void ard_model_ddr5_set_map(
+    input int sel,
+    input int hash
+  );
 endpackage

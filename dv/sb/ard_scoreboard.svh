@@ -32,6 +32,10 @@
 // Secure regions (set_sec, set_region, written from the architecture page's rule): a denied
 // request must be answered with the programmed SLVERR or DECERR, reads with zero data, and
 // writes leave memory unchanged.
+// server-ddr5: lines are 64 bytes at line addresses of the DDR5 map (ddr5_line_addr_t layout,
+// subchannel in bit 30); the prediction reads the line's burst from its subchannel's device
+// model, applies the DDR5 read faults the test announces (add_rd5_fault, add_rd5_swap) and
+// decodes both codewords with the C++ model (the line's class is the worse of the two).
 class ard_scoreboard extends ard_axi_listener;
 
   localparam int unsigned DATA_W = ard_tb_cfg_pkg::TB_DATA_W;
@@ -40,6 +44,13 @@ class ard_scoreboard extends ard_axi_listener;
   localparam int unsigned NP = ard_tb_cfg_pkg::TB_NUM_PORTS;
 
   typedef ard_sb_rec rec_q_t[$];
+  // server-ddr5: one BL16 burst of a subchannel (bit beat * D5_PINS + pin, DQ0..DQ31 then
+  // CB0..CB7), as the DDR5 device model stores it.
+  localparam int unsigned D5_PINS = 40;
+  localparam int unsigned D5_DQ = 32;
+  localparam int unsigned D5_BEATS = 16;
+  typedef logic [D5_BEATS*ard_tb_cfg_pkg::TB_NUM_PINS-1:0] burst5_t;
+  localparam int unsigned D5_SUBCH_BIT = 30;
 
   rec_q_t      wr_pend[NP];
   rec_q_t      rd_pend[NP];
@@ -64,6 +75,17 @@ class ard_scoreboard extends ard_axi_listener;
   } rd_fault_t;
   ard_ddr4_model_t ddr;            // device model storage (set by the test)
   rd_fault_t   rd_faults[$];
+  // server-ddr5 read faults as given to ard_ddr5_model::inject_data_fault (kind: 0 flip, 1
+  // stuck at 0, 2 stuck at 1), on the subchannel of the line read.
+  typedef struct {
+    int          kind;
+    bit          is_device;
+    int unsigned index;
+    bit [15:0]   beats;
+  } rd5_fault_t;
+  ard_ddr5_rdimm_t ddr5;           // server-ddr5 device storage (set by the environment)
+  rd5_fault_t  rd5_faults[$];
+  bit          rd5_swap;           // the halves are swapped
   bit          pred_en;
   bit          pred_persistent;
   bit [1:0]    mark_valid;
@@ -119,6 +141,8 @@ class ard_scoreboard extends ard_axi_listener;
     foreach (r_active[p]) r_active[p] = null;
     foreach (inj_wpar_skip[p]) inj_wpar_skip[p] = -1;
     ddr = null;
+    ddr5 = null;
+    rd5_swap = 1'b0;
     pred_en = 1'b0;
     pred_persistent = 1'b1;
     mark_valid = '0;
@@ -226,7 +250,99 @@ class ard_scoreboard extends ard_axi_listener;
 
   function void clear_rd_faults();
     rd_faults.delete();
+    rd5_faults.delete();
+    rd5_swap = 1'b0;
     pred_en = 1'b0;
+  endfunction
+
+  // server-ddr5: a read fault of ard_ddr5_model (same arguments as inject_data_fault) and
+  // swapped halves (inject_swap_halves); prediction is on while one is announced.
+  function void add_rd5_fault(int kind, bit is_device, int unsigned index, bit [15:0] beats,
+                              bit persistent);
+    rd5_fault_t f;
+    f.kind = kind;
+    f.is_device = is_device;
+    f.index = index;
+    f.beats = beats;
+    rd5_faults.push_back(f);
+    pred_en = 1'b1;
+    pred_persistent = persistent;
+  endfunction
+
+  function void add_rd5_swap(bit persistent);
+    rd5_swap = 1'b1;
+    pred_en = 1'b1;
+    pred_persistent = persistent;
+  endfunction
+
+  // server-ddr5 line layout: the subchannel of a line address, and a line (bit beat * 32 + dq,
+  // beats 0-15) with its check symbols (byte 8h + k: CB k of half h, bit b = beat 8h + b)
+  // packed into a burst and back.
+  static function int unsigned subch_of(int la);
+    return int'(la[D5_SUBCH_BIT]);
+  endfunction
+
+  static function burst5_t d5_pack(ard_model_pkg::model_line_t line,
+                                   ard_model_pkg::model_ddr5_check_t chk);
+    burst5_t b;
+    b = '0;
+    for (int beat = 0; beat < int'(D5_BEATS); beat++) begin
+      for (int dq = 0; dq < int'(D5_DQ); dq++) b[beat*D5_PINS+dq] = line[beat*D5_DQ+dq];
+      for (int k = 0; k < 8; k++) begin
+        b[beat*D5_PINS+D5_DQ+k] = chk[((beat/8)*8+k)*8+(beat%8)];
+      end
+    end
+    return b;
+  endfunction
+
+  static function void d5_unpack(burst5_t b, output ard_model_pkg::model_line_t line,
+                                 output ard_model_pkg::model_ddr5_check_t chk);
+    line = '0;
+    chk  = '0;
+    for (int beat = 0; beat < int'(D5_BEATS); beat++) begin
+      for (int dq = 0; dq < int'(D5_DQ); dq++) line[beat*D5_DQ+dq] = b[beat*D5_PINS+dq];
+      for (int k = 0; k < 8; k++) begin
+        chk[((beat/8)*8+k)*8+(beat%8)] = b[beat*D5_PINS+D5_DQ+k];
+      end
+    end
+  endfunction
+
+  // Class of server-ddr5 line la as its subchannel would return it now, with the announced
+  // faults, decoded by the C++ model with the marked devices.
+  function int predict_line5(int la);
+    burst5_t raw;
+    ard_model_pkg::model_line_t line;
+    ard_model_pkg::model_ddr5_check_t chk;
+    int unsigned c;
+    int unsigned first;
+    int unsigned width;
+    int cls0;
+    int cls1;
+    c = subch_of(la);
+    void'(ddr5.sc[c].peek(ddr5.sc[c].line_key(la), raw));
+    foreach (rd5_faults[k]) begin
+      first = rd5_faults[k].is_device ? rd5_faults[k].index * 4 : rd5_faults[k].index;
+      width = rd5_faults[k].is_device ? 4 : 1;
+      for (int unsigned pin = first; pin < first + width && pin < D5_PINS; pin++) begin
+        for (int beat = 0; beat < int'(D5_BEATS); beat++) begin
+          if (!rd5_faults[k].beats[beat]) continue;
+          case (rd5_faults[k].kind)
+            0: raw[beat*D5_PINS+pin] = !raw[beat*D5_PINS+pin];
+            1: raw[beat*D5_PINS+pin] = 1'b0;
+            default: raw[beat*D5_PINS+pin] = 1'b1;
+          endcase
+        end
+      end
+    end
+    if (rd5_swap) begin
+      raw[D5_BEATS*D5_PINS-1:0] = {
+        raw[D5_BEATS/2*D5_PINS-1:0], raw[D5_BEATS*D5_PINS-1:D5_BEATS/2*D5_PINS]
+      };
+    end
+    d5_unpack(raw, line, chk);
+    return ard_model_pkg::ard_model_ddr5_decode(
+        line, chk, la, int'(mark_valid), int'(mark_dev[0]), int'(mark_dev[1]), cls0, cls1
+    );
   endfunction
 
   function void set_marks(bit [1:0] valid, int unsigned dev0, int unsigned dev1);
@@ -265,6 +381,7 @@ class ard_scoreboard extends ard_axi_listener;
     int unsigned first;
     int unsigned width;
     int arx;
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) return predict_line5(la);
     void'(ddr.peek(la, raw));
     foreach (rd_faults[k]) begin
       first = rd_faults[k].is_device ? rd_faults[k].index * ard_tb_cfg_pkg::TB_DEV_W :
@@ -486,7 +603,7 @@ class ard_scoreboard extends ard_axi_listener;
     r.mapped = beat_line(t, 0, line, offs);
     classify_txn(port, r);
     r.slverr_ok = (fault_window > 0);
-    if (pred_en && r.mapped && ddr != null && !t.corrupt_addr_par) begin
+    if (pred_en && r.mapped && (ddr != null || ddr5 != null) && !t.corrupt_addr_par) begin
       r.pred_persistent = pred_persistent;
       for (int unsigned i = 0; i < t.num_beats(); i++) begin
         void'(beat_line(t, i, line, offs));

@@ -1,5 +1,6 @@
 // ard_env: the top-level verification environment, wired explicitly: one AXI driver and
-// monitor per port, the APB driver and monitor, the DDR4 device model of the DFI agent, the
+// monitor per port, the APB driver and monitor, the device model of the DFI agent (DDR4, or at
+// server-ddr5 the DDR5 RDIMM of two subchannels on their two DFI channel interfaces), the
 // scoreboard against the C++ model, the performance monitor and the coverage collector.
 // Services for the tests: reset of every domain, register programming (address map into the
 // C++ model as well), backdoor preload of lines (encoded by the C++ codec, poked into the
@@ -21,6 +22,12 @@ class ard_env;
   ard_apb_monitor  apb_mon;
   ard_dfi_agent_pkg::ard_ddr4_cfg dcfg;
   ard_ddr4_model_t ddr;
+  // server-ddr5 (TB_IS_DDR5): the subchannels' DFI, the RDIMM model, its timing set (the test
+  // plan's DDR5-3200 set unless the test changes it before build()) and the data-bus monitor.
+  ard_dfi5_vif_t   dfi5_vif[ard_tb_cfg_pkg::TB_NUM_SUBCH];
+  ard_ddr5_rdimm_t ddr5;
+  ard_ddr5_tim_pkg::d5_tim_cfg_t d5_tim;
+  ard_perf5_mon    perf5;
   ard_scoreboard   sb;
   ard_perf_mon     perf;
   ard_cov          cov;
@@ -45,8 +52,13 @@ class ard_env;
     n_write_faults_detected = 0;
     dcfg = new(ard_tb_cfg_pkg::TB_NUM_RANKS, ard_tb_cfg_pkg::TB_NUM_DQ,
                ard_tb_cfg_pkg::TB_DEV_W);
-    ard_model_pkg::ard_model_init(int'(ard_tb_cfg_pkg::TB_NUM_DQ), int'(ard_tb_cfg_pkg::TB_DEV_W),
-                                  int'(ard_tb_cfg_pkg::TB_NUM_RANKS));
+    d5_tim = ard_ddr5_tim_pkg::D5_TIM_3200;
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      ard_model_pkg::ard_model_init_ddr5(int'(ard_tb_cfg_pkg::TB_NUM_RANKS));
+    end else begin
+      ard_model_pkg::ard_model_init(int'(ard_tb_cfg_pkg::TB_NUM_DQ), int'(ard_tb_cfg_pkg::TB_DEV_W),
+                                    int'(ard_tb_cfg_pkg::TB_NUM_RANKS));
+    end
     sb   = new();
     cov  = new();
     apb  = new(apb_vif);
@@ -65,14 +77,45 @@ class ard_env;
     $display("ERROR: ENV: %s", msg);
   endfunction
 
+  // server-ddr5: the DFI channel interfaces of both subchannels (tb_top, before the test).
+  function void set_dfi5(ard_dfi5_vif_t vif0, ard_dfi5_vif_t vif1);
+    dfi5_vif[0] = vif0;
+    dfi5_vif[ard_tb_cfg_pkg::TB_NUM_SUBCH-1] = vif1;
+  endfunction
+
+  // Errors of the device model of the configuration.
+  function int unsigned dev_errors();
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) return (ddr5 == null) ? 0 : ddr5.errors();
+    return (ddr == null) ? 0 : ddr.errors;
+  endfunction
+
   // The device model and the performance monitor are built once the DRAM timing of the test is
   // known (build() after the test has changed dcfg).
   function void build();
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      build_ddr5();
+      return;
+    end
     ddr  = new(dfi_vif, dcfg);
     perf = new(dfi_vif, cov, real'(ctrl.clk_ps), dcfg.rfc);
     perf.ctrl = ctrl;
     perf.wr_crc_en = dcfg.wr_crc_en;
     for (int p = 0; p < NP; p++) mon[p].add_listener(perf);
+  endfunction
+
+  // server-ddr5: the RDIMM model with the test's timing set, both subchannels' models not
+  // decoding until the controller is out of reset (reset_all), the DFI read latency split as the
+  // register model programs it, and the data-bus monitor.
+  function void build_ddr5();
+    ddr5 = new(dfi5_vif[0], dfi5_vif[ard_tb_cfg_pkg::TB_NUM_SUBCH-1], d5_tim);
+    for (int c = 0; c < int'(ard_tb_cfg_pkg::TB_NUM_SUBCH); c++) begin
+      ddr5.sc[c].decode_en = 1'b0;
+      ddr5.sc[c].set_seed($urandom());
+    end
+    perf5 = new(dfi5_vif[0], dfi5_vif[ard_tb_cfg_pkg::TB_NUM_SUBCH-1]);
+    sb.ddr5 = ddr5;
+    regs.d5_tim = d5_tim;
+    regs.d5_tphy_rdlat = ddr5.sc[0].tphy_rdlat;
   endfunction
 
   task start();
@@ -82,9 +125,18 @@ class ard_env;
     end
     fork
       apb_mon.run();
-      ddr.run();
-      perf.run();
     join_none
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      ddr5.run();
+      fork
+        perf5.run();
+      join_none
+    end else begin
+      fork
+        ddr.run();
+        perf.run();
+      join_none
+    end
     for (int p = 0; p < NP; p++) begin
       automatic int pp = p;
       fork
@@ -101,8 +153,19 @@ class ard_env;
     ctrl.aresetn <= '0;
     ctrl.rst_n   <= 1'b0;
     ctrl.presetn <= 1'b0;
+    if (ddr5 != null) begin
+      for (int c = 0; c < int'(ard_tb_cfg_pkg::TB_NUM_SUBCH); c++) ddr5.sc[c].decode_en = 1'b0;
+    end
     repeat (cycles) @(posedge ctrl.clk);
     repeat (8) @(posedge ctrl.pclk);
+    // The DDR5 devices see the DRAM reset that the test holds (ctrl.dram_rst_n low) and decode
+    // again from the first idle bus cycle after the controller's reset.
+    if (ddr5 != null) begin
+      for (int c = 0; c < int'(ard_tb_cfg_pkg::TB_NUM_SUBCH); c++) begin
+        if (ctrl.dram_rst_n !== 1'b1) ddr5.sc[c].dram_reset();
+        ddr5.sc[c].decode_en = 1'b1;
+      end
+    end
     for (int p = 0; p < NP; p++) begin
       repeat ($urandom_range(3)) @(posedge ctrl.clk);
       ctrl.aresetn[p] <= 1'b1;
@@ -123,6 +186,11 @@ class ard_env;
     int unsigned pos;
     int unsigned row_bits;
     int unsigned rank_bits;
+    // server-ddr5: the reset map of the DDR5 page (subchannel = line-index bit 0, no hashing).
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      ard_model_pkg::ard_model_ddr5_set_map(0, 0);
+      return;
+    end
     row_bits = (ard_tb_cfg_pkg::TB_DEV_W == 4) ? 17 : 16;
     rank_bits = $clog2(ard_tb_cfg_pkg::TB_NUM_RANKS);
     pos = $clog2(LINE_BYTES);
@@ -147,9 +215,24 @@ class ard_env;
     int la;
     ard_model_pkg::model_burst_t burst;
     if (ard_model_pkg::ard_model_map(longint'(axi_addr), la) == 0) return;
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      poke_line5(la, data, 1'b0);
+      ard_model_pkg::ard_model_preload(la, data);
+      return;
+    end
     ard_model_pkg::ard_model_encode(data, la, 0, burst);
     ddr.poke(la, burst[8*NUM_PINS-1:0]);
     ard_model_pkg::ard_model_preload(la, data);
+  endfunction
+
+  // server-ddr5: line la (ddr5_line_addr_t layout) encoded with both codewords (poisoned:
+  // complemented address) into its subchannel's device storage, through the backdoor.
+  function void poke_line5(int la, ard_model_pkg::model_line_t data, bit poison);
+    ard_model_pkg::model_ddr5_check_t chk;
+    int unsigned c;
+    ard_model_pkg::ard_model_ddr5_encode(data, la, int'(poison), chk);
+    c = ard_scoreboard::subch_of(la);
+    ddr5.sc[c].poke(ddr5.sc[c].line_key(la), ard_scoreboard::d5_pack(data, chk));
   endfunction
 
   function void preload_range(bit [39:0] lo, int unsigned n_lines);
@@ -192,17 +275,23 @@ class ard_env;
     repeat (20) @(posedge ctrl.clk);
   endtask
 
+  // Column commands (DDR4) or data phases (server-ddr5) carried so far.
+  function longint bus_activity();
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) return perf5.data_phases();
+    return perf.wr_cmds + perf.n_rd_cmd;
+  endfunction
+
   // Posted writes may still sit in the controller's write queue after their B: waits until the
   // DFI has carried no column command for quiet_cycles cycles (or max_cycles passed).
   task wait_dram_idle(int unsigned quiet_cycles = 2000, int unsigned max_cycles = 200000);
     longint last;
     int unsigned quiet;
-    last = perf.wr_cmds + perf.n_rd_cmd;
+    last = bus_activity();
     quiet = 0;
     for (int unsigned n = 0; n < max_cycles && quiet < quiet_cycles; n++) begin
       @(posedge ctrl.clk);
-      if (perf.wr_cmds + perf.n_rd_cmd != last) begin
-        last = perf.wr_cmds + perf.n_rd_cmd;
+      if (bus_activity() != last) begin
+        last = bus_activity();
         quiet = 0;
       end else begin
         quiet++;
@@ -228,6 +317,10 @@ class ard_env;
     bit err_ok;
     longint now;
     now = longint'($time) + 1;
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      check_storage5();
+      return;
+    end
     n = ard_model_pkg::ard_model_num_lines();
     for (int i = 0; i < n; i++) begin
       la = ard_model_pkg::ard_model_line_at(i);
@@ -276,15 +369,90 @@ class ard_env;
     end
   endfunction
 
+  // server-ddr5: check_storage on the RDIMM model: each line known to the C++ model is read
+  // from its subchannel's storage and both codewords are decoded at its line address.
+  function void check_storage5();
+    int n;
+    int la;
+    int unsigned c;
+    bit written;
+    ard_scoreboard::burst5_t raw;
+    ard_model_pkg::model_line_t line;
+    ard_model_pkg::model_ddr5_check_t chk;
+    int cls;
+    int cls0;
+    int cls1;
+    int flags;
+    int bad;
+    bit err_ok;
+    longint now;
+    now = longint'($time) + 1;
+    n = ard_model_pkg::ard_model_num_lines();
+    for (int i = 0; i < n; i++) begin
+      la = ard_model_pkg::ard_model_line_at(i);
+      c = ard_scoreboard::subch_of(la);
+      written = ddr5.sc[c].peek(ddr5.sc[c].line_key(la), raw);
+      bad = -1;
+      err_ok = 1'b0;
+      for (int b = 0; b < int'(LINE_BYTES); b++) begin
+        void'(ard_model_pkg::ard_model_check_byte(la, b, 0, now, now, flags));
+        if ((flags & ard_model_pkg::FLAG_ERR_OK) != 0) err_ok = 1'b1;
+      end
+      if (!written) begin
+        if (!err_ok) fail($sformatf("line %08h was written but is not in the device", la));
+        continue;
+      end
+      n_lines_checked++;
+      ard_scoreboard::d5_unpack(raw, line, chk);
+      cls = ard_model_pkg::ard_model_ddr5_decode(line, chk, la, 0, 0, 0, cls0, cls1);
+      if (cls == ard_model_pkg::MODEL_ERR_NONE) begin
+        for (int b = 0; b < int'(LINE_BYTES); b++) begin
+          if (ard_model_pkg::ard_model_check_byte(
+                  la, b, int'(line[b*8+:8]), now, now, flags
+              ) == 0) begin
+            bad = b;
+            break;
+          end
+        end
+        if (bad >= 0) begin
+          write_escapes++;
+          if (!expect_write_faults) begin
+            fail($sformatf(
+                 "line %08h: stored codewords hold wrong data at byte %0d (%02h)",
+                 la,
+                 bad,
+                 line[bad*8+:8]
+                 ));
+            if (errors <= 5) ard_model_pkg::ard_model_dump_byte(la, bad);
+          end
+        end
+      end else if (expect_write_faults) begin
+        n_write_faults_detected++;
+      end else if (!err_ok) begin
+        fail($sformatf(
+             "line %08h: stored burst decodes as class %0d (halves %0d, %0d)", la, cls, cls0, cls1
+             ));
+      end
+    end
+  endfunction
+
   function int unsigned total_errors();
     int unsigned n;
-    n = errors + sb.errors + apb.errors + ddr.errors;
+    n = errors + sb.errors + apb.errors + dev_errors();
     for (int p = 0; p < NP; p++) n += mon[p].errors;
     return n;
   endfunction
 
   function void report();
     sb.report();
+    if (ddr5 != null) begin
+      perf5.report();
+      ddr5.report();
+      $display("DDR5 model error count: %0d", ddr5.errors());
+      $display("STORAGE: %0d lines checked, write escapes %0d, detectable faulty lines %0d",
+               n_lines_checked, write_escapes, n_write_faults_detected);
+      return;
+    end
     if (ddr == null) return;
     perf.report();
     ddr.report();

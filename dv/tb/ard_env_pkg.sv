@@ -1,5 +1,6 @@
 // ard_env_pkg: the top-level verification environment: virtual interface types, coverage,
-// scoreboard, performance monitor, register model and the environment class.
+// scoreboard, performance monitors (DDR4 DFI, DDR5 subchannels), register model and the
+// environment class.
 package ard_env_pkg;
 
   import ard_axi_agent_pkg::*;
@@ -16,12 +17,27 @@ package ard_env_pkg;
     .NUM_RANKS(ard_tb_cfg_pkg::TB_NUM_RANKS),
     .NUM_PINS (ard_tb_cfg_pkg::TB_NUM_PINS)
   ) ard_ddr4_model_t;
+  // server-ddr5: one DFI channel interface per subchannel and the RDIMM model of both (declared
+  // in every configuration; built at server-ddr5 only).
+  typedef virtual ard_dfi5_if #(
+    .NUM_RANKS(ard_tb_cfg_pkg::TB_NUM_RANKS),
+    .NUM_PINS (ard_tb_cfg_pkg::TB_NUM_PINS)
+  ) ard_dfi5_vif_t;
+  typedef ard_dfi_agent_pkg::ard_ddr5_rdimm#(
+    .NUM_RANKS(ard_tb_cfg_pkg::TB_NUM_RANKS),
+    .NUM_PINS (ard_tb_cfg_pkg::TB_NUM_PINS)
+  ) ard_ddr5_rdimm_t;
+  typedef ard_dfi_agent_pkg::ard_ddr5_model#(
+    .NUM_RANKS(ard_tb_cfg_pkg::TB_NUM_RANKS),
+    .NUM_PINS (ard_tb_cfg_pkg::TB_NUM_PINS)
+  ) ard_ddr5_model_t;
 
   `include "ard_cov.svh"
   `include "ard_sb_rec.svh"
   `include "ard_scoreboard.svh"
   `include "ard_dfi_cmd_rec.svh"
   `include "ard_perf_mon.svh"
+  `include "ard_perf5_mon.svh"
   `include "ard_reg_model.svh"
   `include "ard_env.svh"
 

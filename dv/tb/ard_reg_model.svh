@@ -30,6 +30,10 @@ class ard_reg_model;
   } field_t;
 
   ard_apb_driver apb;
+  // server-ddr5: the DDR5 timing set of the device model and its dfi_rddata_en to valid
+  // latency (set by the environment), from which program_all takes the DFI latencies.
+  ard_ddr5_tim_pkg::d5_tim_cfg_t d5_tim = ard_ddr5_tim_pkg::D5_TIM_3200;
+  int unsigned   d5_tphy_rdlat = 8;
   reg_t          regs[$];
   field_t        fields[$];
   bit [31:0]     shadow[string];
@@ -402,10 +406,17 @@ class ard_reg_model;
   // Timing, DFI latencies and modes from the device model's configuration, then init_skip
   // (1: the DRAM counts as initialized outside the controller: the sequencer ends its list and
   // releases traffic; 0: the test runs the initialization list itself).
+  // At server-ddr5 the DDR4 timing set is not programmed: the DDR5 timing registers keep their
+  // reset value (the test plan's DDR5-3200 set, as the device model's d5_tim unless a test
+  // changes both), and the DFI latencies follow the DDR5 device model (program_ddr5).
   task program_all(ard_dfi_agent_pkg::ard_ddr4_cfg c, bit init_skip = 1'b1);
     int unsigned tv[32];
     if (regs.size() == 0) begin
       fail("register map not available");
+      return;
+    end
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      program_ddr5(init_skip);
       return;
     end
     tv = '{
@@ -451,6 +462,18 @@ class ard_reg_model;
     set_field("ca_parity_en", c.ca_parity_en);
     set_field("wr_crc_en", c.wr_crc_en);
     set_field("gear_down_en", c.gear_down_en);
+    set_field("init_skip", init_skip);
+  endtask
+
+  // server-ddr5: the device model has no PHY delay: write data WR + CWL, read data valid
+  // RD + CL with dfi_rddata_en tphy_rdlat phases before it. CA parity and write CRC off.
+  task program_ddr5(bit init_skip);
+    set_field("tphy_wrlat", d5_tim.cwl);
+    set_field("trddata_en", d5_tim.cl - d5_tphy_rdlat);
+    set_field("tphy_rdlat", d5_tphy_rdlat);
+    set_field("ca_parity_en", 0);
+    set_field("wr_crc_en", 0);
+    set_field("gear_down_en", 0);
     set_field("init_skip", init_skip);
   endtask
 

@@ -1,7 +1,8 @@
 // Top-level testbench sources in compile order (paths relative to the repository), after
-// rtl/ard_rtl.f. The configuration wrappers are listed here because rtl/ard_rtl.f holds the
-// shared RTL only; tb_top instantiates the one picked by ARD_CFG_SERVER_RDIMM or
-// ARD_CFG_AUTOMOTIVE_X8.
+// rtl/ard_rtl.f. The DDR4 configuration wrappers are listed here because rtl/ard_rtl.f holds
+// the shared RTL only; tb_top instantiates the one picked by ARD_CFG_SERVER_RDIMM or
+// ARD_CFG_AUTOMOTIVE_X8. At ARD_CFG_SERVER_DDR5 the build reads rtl/ard_server_ddr5.f (the
+// shared RTL and the server-ddr5 wrapper) in place of rtl/ard_rtl.f.
 +incdir+dv/agents/axi
 +incdir+dv/agents/apb
 +incdir+dv/agents/dfi

@@ -1,6 +1,8 @@
 // tb_top: top-level testbench of Arbor-DDRC. Instantiates the configuration wrapper chosen by
-// the define (ARD_CFG_SERVER_RDIMM or ARD_CFG_AUTOMOTIVE_X8), one AXI interface per port, the
-// APB interface, the DFI interface of the DDR4 device model and the control interface; makes
+// the define (ARD_CFG_SERVER_RDIMM, ARD_CFG_AUTOMOTIVE_X8 or ARD_CFG_SERVER_DDR5), one AXI
+// interface per port, the APB interface, the DFI interface of the DDR4 device model (at
+// server-ddr5 one DFI channel interface per subchannel for the DDR5 RDIMM model, and a test
+// PHY for the initialization, update and low-power handshakes) and the control interface; makes
 // the clocks (aclk per port 500 MHz, clk 400 MHz, pclk 100 MHz by default; +ACLK_PS=<ps>[,<ps>
 // per port], +CLK_PS=, +PCLK_PS=; each with its own random phase) and the per-domain resets;
 // runs the test named by +TEST=<name> with seed +SEED=<n>; stops the run with "TEST FAILED:
@@ -121,12 +123,14 @@ module tb_top;
     .presetn (u_ctrl.presetn)
   );
 
+`ifndef ARD_CFG_SERVER_DDR5
   ard_dfi_if #(
     .NUM_RANKS (NR),
     .NUM_PINS  (TB_NUM_PINS)
   ) u_dfi (
     .clk(clk)
   );
+`endif
 
   ard_axi_vif_t axi_vifs[NP];
 
@@ -239,6 +243,183 @@ module tb_top;
   assign u_ctrl.fault_ue    = fault_ue;
   assign u_ctrl.fault_fatal = fault_fatal;
 
+`ifdef ARD_CFG_SERVER_DDR5
+  // server-ddr5: the DFI of both subchannels (index [c], outermost, as the wrapper's ports) and
+  // one DFI channel interface per subchannel for the RDIMM model.
+  localparam int unsigned NCH = TB_NUM_SUBCH;
+  localparam int unsigned D5_CA_W = 14;
+
+  logic [NCH-1:0][DFI_PHASES-1:0][D5_CA_W-1:0] d5_address;
+  logic [NCH-1:0][DFI_PHASES-1:0][     NR-1:0] d5_cs_n;
+  logic [NCH-1:0][DFI_PHASES-1:0]              d5_parity_in;
+  logic [NCH-1:0][DFI_PHASES-1:0]              d5_alert_n;
+  logic [NCH-1:0][TB_DFI_DATA_W-1:0]           d5_wrdata;
+  logic [NCH-1:0][DFI_PHASES-1:0]              d5_wrdata_en;
+  logic [NCH-1:0][DFI_PHASES-1:0][     NR-1:0] d5_wrdata_cs_n;
+  logic [NCH-1:0][DFI_PHASES-1:0]              d5_rddata_en;
+  logic [NCH-1:0][DFI_PHASES-1:0][     NR-1:0] d5_rddata_cs_n;
+  logic [NCH-1:0][TB_DFI_DATA_W-1:0]           d5_rddata;
+  logic [NCH-1:0][DFI_PHASES-1:0]              d5_rddata_valid;
+  logic                                        d5_init_start;
+  logic                                        d5_init_complete;
+  logic [NCH-1:0]                              d5_ctrlupd_req;
+  logic [NCH-1:0]                              d5_ctrlupd_ack;
+  logic [NCH-1:0]                              d5_phyupd_req;
+  logic [NCH-1:0][1:0]                         d5_phyupd_type;
+  logic [NCH-1:0]                              d5_phyupd_ack;
+  logic [NCH-1:0]                              d5_lp_ctrl_req;
+  logic [NCH-1:0]                              d5_lp_data_req;
+  logic [NCH-1:0][3:0]                         d5_lp_wakeup;
+  logic [NCH-1:0]                              d5_lp_ack;
+  logic [NCH-1:0]                              d5_dram_clk_disable;
+
+  for (genvar c = 0; c < NCH; c++) begin : g_sc
+    ard_dfi5_if #(
+      .NUM_RANKS (NR),
+      .NUM_PINS  (TB_NUM_PINS)
+    ) u_dfi5 (
+      .clk(clk)
+    );
+    assign u_dfi5.dfi_address   = d5_address[c];
+    assign u_dfi5.dfi_cs_n      = d5_cs_n[c];
+    assign u_dfi5.dfi_parity_in = d5_parity_in[c];
+    // The DRAM's RESET_n (one for the RDIMM): the controller's, and low while the testbench
+    // resets the DRAM.
+    assign u_dfi5.dfi_reset_n   = dut_dfi_reset_n & {DFI_PHASES{u_ctrl.dram_rst_n}};
+    assign u_dfi5.dfi_wrdata    = d5_wrdata[c];
+    assign u_dfi5.dfi_wrdata_en = d5_wrdata_en[c];
+    assign u_dfi5.dfi_rddata_en = d5_rddata_en[c];
+    assign d5_rddata[c]         = u_dfi5.dfi_rddata;
+    assign d5_rddata_valid[c]   = u_dfi5.dfi_rddata_valid;
+    assign d5_alert_n[c]        = u_dfi5.dfi_alert_n;
+  end
+
+  // Test PHY of the handshakes the device model does not serve: dfi_init_complete rises 16
+  // cycles after dfi_init_start and stays; each subchannel's dfi_ctrlupd_ack follows its
+  // request after 2 cycles, dfi_lp_ack its low-power requests after 2 cycles; no PHY update.
+  logic [4:0]           phy_init_cnt;
+  logic [NCH-1:0][1:0]  phy_upd_dly;
+  logic [NCH-1:0][1:0]  phy_lp_dly;
+  always @(posedge clk) begin
+    if (!u_ctrl.rst_n) begin
+      phy_init_cnt <= '0;
+      phy_upd_dly  <= '0;
+      phy_lp_dly   <= '0;
+    end else begin
+      if (d5_init_start === 1'b1 && phy_init_cnt != 5'd16) phy_init_cnt <= phy_init_cnt + 5'd1;
+      for (int c = 0; c < int'(NCH); c++) begin
+        phy_upd_dly[c] <= {phy_upd_dly[c][0], d5_ctrlupd_req[c] === 1'b1};
+        phy_lp_dly[c]  <= {phy_lp_dly[c][0],
+                           (d5_lp_ctrl_req[c] === 1'b1) || (d5_lp_data_req[c] === 1'b1)};
+      end
+    end
+  end
+  assign d5_init_complete = (phy_init_cnt == 5'd16);
+  for (genvar c = 0; c < NCH; c++) begin : g_phy
+    assign d5_ctrlupd_ack[c] = phy_upd_dly[c][1] && (d5_ctrlupd_req[c] === 1'b1);
+    assign d5_lp_ack[c]      = phy_lp_dly[c][1];
+    assign d5_phyupd_req[c]  = 1'b0;
+    assign d5_phyupd_type[c] = 2'd0;
+  end
+
+  ard_ddrc_server_ddr5 u_dut (
+    .i_aclk                 (aclk),
+    .i_aresetn              (u_ctrl.aresetn),
+    .i_awid                 (awid),
+    .i_awaddr               (awaddr),
+    .i_awlen                (awlen),
+    .i_awsize               (awsize),
+    .i_awburst              (awburst),
+    .i_awlock               (awlock),
+    .i_awcache              (awcache),
+    .i_awprot               (awprot),
+    .i_awqos                (awqos),
+    .i_awaddr_par           (awaddr_par),
+    .i_awvalid              (awvalid),
+    .o_awready              (awready),
+    .i_wdata                (wdata),
+    .i_wstrb                (wstrb),
+    .i_wdata_par            (wdata_par),
+    .i_wlast                (wlast),
+    .i_wvalid               (wvalid),
+    .o_wready               (wready),
+    .o_bid                  (bid),
+    .o_bresp                (bresp),
+    .o_bvalid               (bvalid),
+    .i_bready               (bready),
+    .i_arid                 (arid),
+    .i_araddr               (araddr),
+    .i_arlen                (arlen),
+    .i_arsize               (arsize),
+    .i_arburst              (arburst),
+    .i_arlock               (arlock),
+    .i_arcache              (arcache),
+    .i_arprot               (arprot),
+    .i_arqos                (arqos),
+    .i_araddr_par           (araddr_par),
+    .i_arvalid              (arvalid),
+    .o_arready              (arready),
+    .o_rid                  (rid),
+    .o_rdata                (rdata),
+    .o_rdata_par            (rdata_par),
+    .o_rresp                (rresp),
+    .o_rlast                (rlast),
+    .o_rvalid               (rvalid),
+    .i_rready               (rready),
+    .i_pclk                 (pclk),
+    .i_presetn              (u_ctrl.presetn),
+    .i_paddr                (u_apb.paddr),
+    .i_psel                 (u_apb.psel),
+    .i_penable              (u_apb.penable),
+    .i_pwrite               (u_apb.pwrite),
+    .i_pwdata               (u_apb.pwdata),
+    .i_pstrb                (u_apb.pstrb),
+    .i_pprot                (u_apb.pprot),
+    .o_prdata               (u_apb.prdata),
+    .o_pready               (u_apb.pready),
+    .o_pslverr              (u_apb.pslverr),
+    .i_clk                  (clk),
+    .i_rst_n                (u_ctrl.rst_n),
+    .o_dfi_address          (d5_address),
+    .o_dfi_cs_n             (d5_cs_n),
+    .o_dfi_parity_in        (d5_parity_in),
+    .o_dfi_reset_n          (dut_dfi_reset_n),
+    .i_dfi_alert_n          (d5_alert_n),
+    .o_dfi_wrdata           (d5_wrdata),
+    .o_dfi_wrdata_en        (d5_wrdata_en),
+    .o_dfi_wrdata_cs_n      (d5_wrdata_cs_n),
+    .o_dfi_rddata_en        (d5_rddata_en),
+    .o_dfi_rddata_cs_n      (d5_rddata_cs_n),
+    .i_dfi_rddata           (d5_rddata),
+    .i_dfi_rddata_valid     (d5_rddata_valid),
+    .o_dfi_init_start       (d5_init_start),
+    .i_dfi_init_complete    (d5_init_complete),
+    .o_dfi_ctrlupd_req      (d5_ctrlupd_req),
+    .i_dfi_ctrlupd_ack      (d5_ctrlupd_ack),
+    .i_dfi_phyupd_req       (d5_phyupd_req),
+    .i_dfi_phyupd_type      (d5_phyupd_type),
+    .o_dfi_phyupd_ack       (d5_phyupd_ack),
+    .o_dfi_lp_ctrl_req      (d5_lp_ctrl_req),
+    .o_dfi_lp_data_req      (d5_lp_data_req),
+    .o_dfi_lp_wakeup        (d5_lp_wakeup),
+    .i_dfi_lp_ack           (d5_lp_ack),
+    .o_dfi_dram_clk_disable (d5_dram_clk_disable),
+    .i_quiesce_req          (u_ctrl.quiesce_req),
+    .o_quiesce_ack          (quiesce_ack),
+    .o_irq                  (irq),
+    .o_fault_ce             (fault_ce),
+    .o_fault_ue             (fault_ue),
+    .o_fault_fatal          (fault_fatal)
+  );
+
+  // The performance monitor's request waits probe DDR4 queue inserts only.
+  assign u_ctrl.rq_ins_valid  = 1'b0;
+  assign u_ctrl.rq_ins_addr   = '0;
+  assign u_ctrl.rmw_ins_valid = 1'b0;
+  assign u_ctrl.rmw_ins_addr  = '0;
+  assign u_ctrl.wq_ins_valid  = 1'b0;
+  assign u_ctrl.wq_ins_addr   = '0;
+`else
   // The DRAM's RESET_n: the controller's, and low while the testbench resets the DRAM.
   assign u_dfi.dfi_reset_n = dut_dfi_reset_n & {DFI_PHASES{u_ctrl.dram_rst_n}};
 
@@ -459,6 +640,7 @@ module tb_top;
   assign u_ctrl.wq_ins_valid  = 1'b0;
   assign u_ctrl.wq_ins_addr   = '0;
 `endif
+`endif  // ARD_CFG_SERVER_DDR5
 
   // -------------------------------------------------------------------------------------------
   // Resets, watchdog and the test
@@ -496,7 +678,12 @@ module tb_top;
     u_ctrl.pclk_ps = pclk_ps;
     for (int p = 0; p < NP; p++) u_ctrl.aclk_ps[p] = aclk_ps[p];
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+`ifdef ARD_CFG_SERVER_DDR5
+    env_h = new(axi_vifs, u_apb, null, u_ctrl);
+    env_h.set_dfi5(g_sc[0].u_dfi5, g_sc[NCH-1].u_dfi5);
+`else
     env_h = new(axi_vifs, u_apb, u_dfi, u_ctrl);
+`endif
     test = create_test(test_name, env_h, seed);
     if (test == null) begin
       $display("TEST FAILED: unknown test %s", test_name);

@@ -1,9 +1,10 @@
 // ard_test_base: base of every top-level test. run() is the common flow: codec self-check
-// against the RS vector files, test-specific DRAM timing (configure), environment build and
-// start, reset of every domain, register programming (init_skip = 1, timing and DFI latencies
-// from the device model's configuration), body(), drain, end checks (responses outstanding,
-// device storage against the C++ model) and the verdict line "TEST PASSED" or
-// "TEST FAILED: <reason>". Traffic helpers: random and directed transactions per port.
+// against the RS vector files (and the DDR5 codeword file at server-ddr5), test-specific DRAM
+// timing (configure), environment build and start, reset of every domain, register
+// programming (init_skip = 1, timing and DFI latencies from the device model's
+// configuration), body(), drain, end checks (responses outstanding, device storage against
+// the C++ model) and the verdict line "TEST PASSED" or "TEST FAILED: <reason>". Traffic
+// helpers: random and directed transactions per port.
 class ard_test_base;
 
   localparam int unsigned NP = ard_tb_cfg_pkg::TB_NUM_PORTS;
@@ -59,6 +60,15 @@ class ard_test_base;
     r = ard_model_pkg::ard_model_rs_selfcheck("dv/tests/cases/rs_automotive_x8.txt", 32);
     if (r != 0) fail($sformatf("RS self-check automotive_x8: %0d (-1: file missing or empty)", r));
     else $display("RS self-check automotive_x8: passed");
+    // server-ddr5: the two-codeword line against the galois vectors and the map and line
+    // self-test of the C++ model.
+    if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
+      r = ard_model_pkg::ard_model_ddr5_selfcheck("dv/tests/cases/ddr5_cw.txt");
+      if (r != 0) fail($sformatf("DDR5 codeword self-check: %0d (-1: file missing or empty)", r));
+      else $display("DDR5 codeword self-check: passed");
+      r = ard_model_pkg::ard_model_ddr5_line_selftest();
+      if (r != 0) fail($sformatf("DDR5 map and line self-test: %0d failed checks", r));
+    end
   endfunction
 
   task run();
@@ -88,7 +98,12 @@ class ard_test_base;
         $sformatf(
             "%0d errors (scoreboard %0d, environment %0d, ", n_err, env.sb.errors, env.errors
         ),
-        $sformatf("APB %0d, DDR4 model %0d)", env.apb.errors, env.ddr.errors)
+        $sformatf(
+            "APB %0d, %s model %0d)",
+            env.apb.errors,
+            ard_tb_cfg_pkg::TB_IS_DDR5 ? "DDR5" : "DDR4",
+            env.dev_errors()
+        )
       };
     end
     if (fail_reason == "") $display("TEST PASSED");

@@ -101,6 +101,12 @@ package ard_test_pkg;
   `include "ard_test_failsafe_alert_tmo.svh"
   `include "ard_test_failsafe_alert_limit.svh"
   `include "ard_test_failsafe_tcopy.svh"
+  `include "ard_test_ddr5_base.svh"
+  `include "ard_test_ddr5_rand_mix.svh"
+  `include "ard_test_ddr5_dev_fault.svh"
+  `include "ard_test_ddr5_addr_half.svh"
+  `include "ard_test_ddr5_swap.svh"
+  `include "ard_test_ddr5_perf_seq.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -114,6 +120,26 @@ package ard_test_pkg;
       end
       "rand_mix": begin
         ard_test_rand_mix t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_rand_mix": begin
+        ard_test_ddr5_rand_mix t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_dev_fault": begin
+        ard_test_ddr5_dev_fault t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_addr_half": begin
+        ard_test_ddr5_addr_half t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_swap": begin
+        ard_test_ddr5_swap t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_perf_seq": begin
+        ard_test_ddr5_perf_seq t = new(env, name, seed);
         return t;
       end
       "clocks": begin

@@ -20,6 +20,7 @@
 // with decode_en set (the test clears it until the controller is out of reset).
 // Not modelled (decoded and reported as UNMODELED unless allow_unmodeled): REFsb, RFM, MPC,
 // VrefCA, self-refresh and power-down entry, write pattern; MRR returns no data; write CRC.
+// DRAM reset: dram_reset() (the test holds RESET_n low) closes every bank and drops bursts.
 // Results: errors (each printed with "DDR5 MODEL ERROR"), err_count[rule], counters, report().
 class ard_ddr5_model #(
   int unsigned NUM_RANKS = 2,
@@ -325,6 +326,28 @@ class ard_ddr5_model #(
     swap_left     = 0;
     no_valid_left = 0;
     extra_left    = 0;
+  endfunction
+
+  // DRAM reset (RESET_n held low by the test, with the controller in reset and decode_en low):
+  // every bank closed in the devices and in the checkers, bursts in flight and the ALERT_n
+  // window abandoned, a two-cycle command cut; the stored data is kept. Fault knobs stay armed.
+  function void dram_reset();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rk[r].reset();
+      for (int b = 0; b < 32; b++) dev_open[r][b] = 1'b0;
+    end
+    bus.reset();
+    dec.reset(4 * cyc);
+    dec.cmd_q.delete();
+    dec.par_err_q.delete();
+    rd_q.delete();
+    wr_q.delete();
+    rden_exp.delete();
+    par_err_at.delete();
+    alert_start = NEVER;
+    alert_end   = NEVER;
+    block_from  = NEVER;
+    started     = 1'b0;
   endfunction
 
   function int unsigned faults_pending();
