@@ -1414,6 +1414,17 @@ answered OKAY) and persistent (SLVERR); swapped halves transient and persistent;
 on both subchannels (random lines); every burst kind on every port; DECERR between mapped
 transactions of one ID; reset under traffic with the DRAM reset; B and R stalled.
 
+What was run (no server-ddr5 simulation has run yet): the testbench elaborates at
+``ARD_CFG_SERVER_DDR5`` (``verilator --lint-only --timing -Wno-fatal -Wno-lint -Wno-style
+-Idv +define+ARD_CFG_SERVER_DDR5 -f rtl/ard_server_ddr5.f -f dv/tb/files.f -f
+dv/formal/files.f --top-module tb_top``, no error) on a scratch tree, outside the repository,
+that adds the server-ddr5 top level, the channel module at DDR5 and the DDR5 data paths under
+development to tree ``aaa1892``; the DDR4 configurations elaborate the same way on
+``rtl/ard_rtl.f``. On tree ``aaa1892`` without its DDR5 codeword self-check in
+``ard_test_base`` (a server-ddr5 path), ``dv/run_tests.py --only`` ``top.automotive_x8.smoke``,
+``top.server_rdimm.smoke`` and ``sw_driver`` passed (8 runs). The server-ddr5 tests stand in
+the known-issues list until the top level is in the tree.
+
 Not covered at server-ddr5 yet: the DDR4 tests that use the DDR4 model's knobs or DFI monitor
 (CA errors, write CRC, ALERT_n, refresh and low-power observers, the other performance
 figures), DDR5 timing programming through the registers, marked devices, the error log's
