@@ -39,6 +39,7 @@ rtl/regs/ard_perf_counters.sv
 rtl/regs/ard_regs.sv
 rtl/port/ard_port_pkg.sv
 rtl/port/ard_port_amap.sv
+rtl/port/ard_port_map.sv
 rtl/port/ard_port_sec.sv
 rtl/port/ard_port_regs.sv
 rtl/port/ard_port_freelist.sv

@@ -2,8 +2,9 @@
 # Default: the whole top level of the smallest shipped configuration, automotive-x8.
 #   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/syn synth
 # Variables (on the make command line or in the environment):
-#   ARD_CONFIG   automotive_x8 (default) or server_rdimm; server_ddr5 for a DDR5 unit alone
-#                (CFG of type ard_ddr5_pkg::ddr5_cfg_t; there is no server-ddr5 top wrapper yet)
+#   ARD_CONFIG   automotive_x8 (default), server_rdimm or server_ddr5 (the top level: its
+#                wrapper ard_ddrc_server_ddr5; a unit alone: CFG of type
+#                ard_ddr5_pkg::ddr5_cfg_t, the parameter of the DDR5 units)
 #   ARD_UNIT     a unit module (e.g. ard_sched): that unit alone, with CFG set to the named
 #                configuration through a top-level parameter override; empty: the top wrapper
 #   ARD_RTL_ROOT the tree that holds rtl/ (default: this repository; syn/run_unit.sh points it
@@ -31,7 +32,7 @@ endif
 
 # The shared file list (packages, common cells, units) and the configuration's top wrapper.
 ARD_RTL_FILES := $(shell grep -v '^//' $(ARD_RTL_ROOT)/rtl/ard_rtl.f)
-# server-ddr5 has no top wrapper yet: its units are synthesized alone from the shared list.
+# A unit run synthesizes its unit alone from the shared list (the wrapper is read, not used).
 ARD_TOP_FILE  := $(wildcard $(ARD_RTL_ROOT)/rtl/top/ard_ddrc_$(ARD_CONFIG).sv)
 export VERILOG_FILES = $(addprefix $(ARD_RTL_ROOT)/,$(ARD_RTL_FILES)) $(ARD_TOP_FILE)
 export SDC_FILE = $(ARD_SYN_DIR)/ard.sdc

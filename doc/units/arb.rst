@@ -284,9 +284,11 @@ the arbiter serves the read queue, write queue and write buffer of each channel.
 configurations have ``NUM_CH = 1``, and every channel-indexed port is then an array of one
 element, bit for bit the interface and the behaviour of before.
 
-* Channel of a line: line-address bit 30, the subchannel bit of the DDR5 layout
-  (``ard_ddr5_pkg::ddr5_line_addr_t``), set by the address map (``ard_port_amap_ddr5``).
-  With one channel bit 30 is a rank bit and every line goes to channel 0.
+* Channel of a line: bit 31 of the controller line address, ``CH_SEL_BIT`` of ``ard_pkg``
+  (``doc/units/ddr5.rst``, "Controller line address and commands at server-ddr5"): the
+  subchannel, set by the port's DDR5 map and its conversion ``d5_ctrl_addr``
+  (``ard_port_map``). With one channel bit 31 is the reserved bit (always 0) and every line
+  goes to channel 0.
 * Interfaces: every queue, write-buffer, forwarding and maintenance-write signal, the port hold,
   ``o_mw_drop``, ``o_wr_done`` and the write snoop are arrays over ``NUM_CH`` (index *c* is
   channel *c*). An insert, merge or write-buffer operation drives the payload to every channel
@@ -301,7 +303,7 @@ element, bit for bit the interface and the behaviour of before.
   holds back the requests of the other; see "Not yet built or weak").
 * CAM: the compare covers the entries of both channels side by side (entry *i* of channel *c*
   is element ``c * depth + i`` of the hit, candidate, hold and forward vectors). Each entry of
-  channel *c* holds subchannel bit *c* (asserted), so a same-line conflict can only lie within
+  channel *c* holds channel-select bit *c* (asserted), so a same-line conflict can only lie within
   one channel: the CAM compares the other 31 bits of each entry and qualifies the entries of a
   channel with one channel-match bit. The compare count at server-ddr5 (2 x 32 read and 2 x 32
   write entries) equals that of server-rdimm's 64-entry queues, and the hit vectors of the other
@@ -323,13 +325,19 @@ element, bit for bit the interface and the behaviour of before.
 * Same-ID order across channels: the arbiter keeps the grant order within each channel only;
   the ports' reorder buffers return the lines of a transaction in order whatever channel
   delivers them, so the AXI same-ID order does not depend on the arbiter (architecture page,
-  "Request flow and ordering"). The ports' reorder buffers accept one line write per cycle today:
-  a second reorder-buffer write port (one per channel) is not built (README, known issues).
+  "Request flow and ordering"; ``doc/units/port.rst``, "Same-ID order across subchannels"). The
+  reorder buffers take one line write per channel per cycle (one RAM bank per channel,
+  ``doc/units/port.rst``, "Reorder buffer: one fill per channel per cycle").
+* Scrub write counting: the scrub unit of channel *c* counts the writes in flight to its
+  channel (``i_port_wr_grant`` of ``ard_channel``): the top level gives it the port writes
+  granted in that cycle whose line has channel-select bit *c* (the grant is the port's
+  ``o_wr_ready``), beside its own maintenance writes and ``o_wr_done[c]``.
 
 Verification at two channels: ``unit.arb_ch2`` (``dv/unit/arb_ch2``), the bench of
 ``dv/unit/arb`` with its queue, write-path and scheduler models once per channel, at
-``ddr5_shared_cfg(CFG_SERVER_DDR5)``. Its hot lines come in pairs that differ only in the
-subchannel bit, so a compare across channels would show as false hazards, merges into the other
+``ddr5_shared_cfg(CFG_SERVER_DDR5)``. Its lines are controller line addresses of server-ddr5
+(channel bit 31, global bank index {rank, bg[2:0], ba[1:0]} in bits 30:25, bit 24 zero) and its
+hot lines come in pairs that differ only in the channel bit, so a compare across channels would show as false hazards, merges into the other
 line or forwards of the other line's data. Checked on every cycle: each insert lands in the
 queue of its line's channel, wait vectors equal the same-line entries of that channel, merges go
 into an unissued entry of the same line, forwards come from a whole entry of the read's line,

@@ -124,21 +124,30 @@ units do with the elements:
   the device marks go to every channel.
 * One interface per channel in the arbiter (``doc/units/arb.rst``, "Channels (server-ddr5)"):
   its queue, write-buffer, forwarding and maintenance-write interfaces, the port hold, the
-  write completions and the write snoop take the whole arrays.
-* Taken from channel 0 only (one channel's interface): the ports' reorder-buffer writes; the
-  error log's reports (decoder report, write-buffer, encoder, read-valid, alert and monitor
-  pulses); the DFI sequencer's acknowledges and the scheduler commands it and the supervisor
-  watch; the counter events; the DFI ports of the top level.
+  write completions and the write snoop take the whole arrays; each line goes to the channel of
+  its channel-select bit (bit 31 of the controller line address, ``CH_SEL_BIT``).
+* Scrub write counting: the scrub unit of channel *c* takes ``port_wr_grant[c]``, the port
+  writes granted in that cycle whose line has channel-select bit *c*, so that it counts the
+  writes in flight to its own channel's queues (one channel: every port write, as before).
+* Reorder-buffer writes: every channel fills the ports' reorder buffers in parallel, one line
+  per channel per cycle, each channel into its own RAM bank of the port's reorder buffer
+  (``doc/units/port.rst``, "Reorder buffer: one fill per channel per cycle").
+* DFI: one channel interface per channel at the ports of ``ard_ddrc`` (outermost index
+  ``[c]``); the DDR5 wrapper has one per subchannel and the DDR4 wrappers connect element 0
+  (``doc/integration.rst``). RESET_n is one for the DRAM: every channel drives the DFI
+  sequencer's level and channel 0's is the output (asserted equal).
+* Temporary, until the shared units below take one interface per channel: the counter events
+  of the channels are ORed into one (at two channels a beat count is then that of one channel
+  when both transfer in one cycle).
+* Taken from channel 0 only (one channel's interface): the error log's reports (decoder report,
+  write-buffer, encoder, read-valid, alert and monitor pulses); the DFI sequencer's
+  acknowledges, its MPR read data and its update handshakes (at two channels channel 1 gets no
+  controller update request and no PHY update acknowledge); the scheduler commands that the
+  sequencer and the supervisor watch.
 
 For server-ddr5 (two subchannels) these become one interface per channel in the shared units;
-apart from the arbiter none of that is built, and ``ard_ddrc`` stops at elaboration unless
-``NUM_CH`` is 1:
+the top level, the ports and the arbiter are built for two channels, the rest is not:
 
-* Arbiter: built (routing by the subchannel bit, the CAM over both channels' queues, hazards,
-  forwards and merges within a channel, credits per channel), tested at two channels only in
-  its unit bench; the scrub unit's count of port write grants (``i_port_wr_grant``) must then
-  count the grants of its own channel's writes.
-* Ports: accept one reorder-buffer write per channel per cycle.
 * Error log: one report input per channel, the channel index in each record.
 * DFI sequencer: one maintenance request and acknowledge, MPR read, update handshake and
   command watch per channel; one initialization handshake for the whole block.
@@ -147,16 +156,16 @@ apart from the arbiter none of that is built, and ``ard_ddrc`` stops at elaborat
 * Registers: counter events per channel (the beat counts add), and an address window per
   channel for the unit registers of the monitor, the refresh manager and the scrub unit, which
   today sit at one address each.
-* Top level: one DFI channel interface per channel (integration page, "DFI").
+* Channel module at DDR5: the DDR5 command stage and its CA word (until then the top level
+  sends the CA word of a deselected phase), timing engine and data path.
 
 Elaboration checks
 ==================
 
-``cfg_ok`` (``rtl/pkg/ard_pkg.sv``) accepts 1 to ``MAX_CH`` (2) channels; ``make_cfg`` sets 1,
-and ``cfg_ok`` compares every configuration with ``make_cfg``'s, so today a configuration has
-one channel. ``ard_channel`` checks ``cfg_ok`` and that ``CH_IDX`` is below ``NUM_CH``;
-``ard_ddrc`` checks that ``NUM_CH`` is 1 (the shared units' per-channel interfaces above are
-not built).
+``cfg_ok`` (``rtl/pkg/ard_pkg.sv``) accepts 1 to ``MAX_CH`` (2) channels; ``make_cfg`` sets 1
+and ``ddr5_shared_cfg`` 2 (``CFG_SERVER_DDR5_CTRL``). ``ard_channel`` checks ``cfg_ok`` and that
+``CH_IDX`` is below ``NUM_CH``; ``ard_ddrc`` checks ``cfg_ok`` and that ``NUM_CH`` is 1 at DDR4
+and 2 at DDR5; each wrapper checks that its ``CFG`` is its configuration's.
 
 Assertions
 ==========

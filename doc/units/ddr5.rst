@@ -105,13 +105,16 @@ rank [29], bank group [28:26], bank [25:24], row [23:7], column [6:0]; the byte 
 line address is generated after the map. With one rank the rank bit selects nothing and the
 row follows the bank.
 
-The module also gives ``o_unmapped`` from the window compare (the DDR4 ports compare the
-window per transaction in the burst decode; a server-ddr5 port may take either). The arbiter
-routes each line to the queues of the subchannel in bit 30 (``doc/units/arb.rst``, "Channels
-(server-ddr5)"); ``ddr5_subch_of`` of ``ard_ddr5_pkg`` reads that bit.
+The module also gives ``o_unmapped`` from the window compare; the server-ddr5 port does not use
+it and compares the window per transaction in the burst decode, as the DDR4 ports do
+(``doc/units/port.rst``, "server-ddr5"). The port converts the mapped line with
+``d5_ctrl_addr`` (``ard_port_map``), and the arbiter routes each line to the queues of the
+subchannel in bit 31 of that controller line address, ``CH_SEL_BIT`` (``doc/units/arb.rst``,
+"Channels (server-ddr5)"); ``ddr5_subch_of`` of ``ard_ddr5_pkg`` reads bit 30 of the fold
+layout.
 
 Not built: the APB addresses of these fields in the register map (``ard_regs_map_pkg``,
-``doc/registers.rst``) and the server-ddr5 port that instantiates the map.
+``doc/registers.rst``).
 
 Verification: ``unit.amap5`` (``dv/unit/amap5``, seeds 1 to 4, and 5 to 8 in the full list)
 drives the map with ``ddr5_amap_default`` and compares every output (line address, byte parity,

@@ -17,11 +17,16 @@ module                 function
 =====================  =========================================================================
 ``ard_port``           channel FIFOs, submodule wiring, parity-error pulse, busy
 ``ard_port_pkg``       channel payload types, burst decode, beat and line address sequencing
+``ard_port_map``       the line map of the configuration's protocol: ``ard_port_amap`` (DDR4) or
+                       ``ard_port_amap_ddr5`` with the conversion to the controller line address
+                       (DDR5), line-address parity
 ``ard_port_amap``      address map: bit selection, BG and rank XOR hashing, line-address parity
+``ard_port_amap_ddr5`` address map of server-ddr5 (``doc/units/ddr5.rst``, "Address map")
 ``ard_port_freelist``  free list of indices (transaction entries, reorder slots)
 ``ard_port_rd``        AR decode, read transaction table, same-ID ordering, read splitter with
                        slot allocation, R-start selection
-``ard_port_rob``       reorder-buffer RAM, slot state and links, R beat sequencer, R output
+``ard_port_rob``       reorder-buffer RAM (one bank per channel), slot state and links, R beat
+                       sequencer, R output
 ``ard_port_wr``        AW decode, W-beat assembly into lines, write requests, B queue
 ``ard_port_retire``    B and R entries retired at their AXI handshake, for the watchdog
 ``ard_port_wdog``      per-transaction watchdog (an age per read table index, a ring of write ages)
@@ -43,8 +48,9 @@ Interfaces
   (asserted). A read request carries the reorder slot; a write request carries the line data,
   byte mask, byte parity (the AXI W parity bit of each written byte, 0 elsewhere; unwritten
   bytes are zero) and poison.
-* Reorder-buffer fill from ``ard_rdret``: ``i_rob_wr_*``, at most one line per cycle, always
-  accepted; ``i_rob_wr_err`` makes every beat taken from that line SLVERR.
+* Reorder-buffer fills from the read return path (``ard_rdret``) of each channel:
+  ``i_rob_wr_*[c]``, at most one line per channel per cycle, always accepted;
+  ``i_rob_wr_err[c]`` makes every beat taken from that line SLVERR.
 * ``o_par_err``: registered, one pulse per AR or AW address parity error or W data parity error
   (on a write with DRAM access), from the cycle after its detection; errors found in the same
   cycle are counted (saturating at 15) and pulsed in the following cycles. ``o_busy``: registered,
@@ -474,17 +480,94 @@ server-ddr5
 ===========
 
 At server-ddr5 (architecture page, "Next release: DDR5 with two subchannels and same-bank
-refresh") a port maps each line with ``ard_port_amap_ddr5`` instead of ``ard_port_amap``: the
-same per-bit selectors and bank hashing with the row, plus the subchannel bit (line-address bit
-30: a selected AXI bit, default line-index bit 0, XOR the parity of the line index under a
-32-bit hash mask), in the DDR5 line-address layout of ``ard_ddr5_pkg``; the register fields and
-the default layout are in ``doc/units/ddr5.rst``, "Address map". Addresses outside the mapped
-window answer DECERR as at DDR4. The arbiter routes each line to the queues of its subchannel;
-the lines of one transaction may so come back from both subchannels, and the reorder buffer
-returns them in order, which needs one reorder-buffer write per subchannel per cycle (two
-read-return paths). Not built: that second write port, and the server-ddr5 port itself (burst
-decode with 64-byte lines and the DDR5 map, its registers); ``ard_port`` takes the DDR4 map
-only.
+refresh") the configuration has two channels, one per subchannel, and the port differs in
+two places: the line map and the reorder-buffer fills. Everything else (decode, tables, burst
+split, W assembly, same-ID order, R and B generation, watchdogs, fail-safe) is the same logic
+at both protocols.
+
+Address map
+-----------
+
+``ard_port_map`` (instantiated by ``ard_port_rd`` and ``ard_port_wr`` where ``ard_port_amap``
+was) selects the map by ``CFG.PROTO``. At DDR5 it is ``ard_port_amap_ddr5`` with the settings
+``i_d5_amap`` (``csr_cfg_t.d5_amap``; register fields and default layout in
+``doc/units/ddr5.rst``, "Address map"): per-bit selectors, the subchannel bit (a selected AXI
+bit XOR the parity of the line index under the hash mask) and the bank hashing with the row.
+The mapped line (the fold layout ``ddr5_line_addr_t``) is converted with ``d5_ctrl_addr`` into
+the controller line address (``doc/units/ddr5.rst``, "Controller line address and commands at
+server-ddr5": subchannel in bit 31, ``CH_SEL_BIT``, global bank index in bits 30:25, row,
+column), and the byte parity of the line address is generated after the conversion, so the
+parity that travels to the encoder is that of the address the arbiter, the queues and the
+write buffer carry. The conversion is wiring; the map path is the DDR4 one in depth (a 40:1
+multiplexer per bit and XOR trees, then the request register).
+
+The mapped window: the burst decode (``ax_decode``) compares the window per transaction at
+both protocols; at DDR5 ``ard_port`` hands it the window fields of the DDR5 map
+(``win_base``, ``win_limit``, 1 MiB units of AXI bits 39:20 as at DDR4). A transaction outside
+it answers DECERR without DRAM access and takes its place in the same-ID order like any other,
+as at DDR4. The DDR5 map's own window output (``o_unmapped``) is not used.
+
+Reorder buffer: one fill per channel per cycle
+----------------------------------------------
+
+The arbiter routes each line to its subchannel, so the lines of one read come back from both
+read return paths, and both may fill the same port's reorder buffer in the same cycle. DFI read
+data is never backpressured, and neither are the fills. A fill rate of one line every
+``BURST_CYCLES`` (2) cycles per channel holds for the DFI data, but not for the fills of a
+channel: its read return path writes the reorder buffer in consecutive cycles when the
+holding FIFO drains behind a line that took the slow path, and a forwarded line (write-buffer
+copy) fills in any cycle without a decoded line. A per-channel staging FIFO in front of a single
+write port is therefore bounded only by every read line in flight in the channel (its read
+queue, capture stage, holding FIFO and forward slots: up to the 32 read-queue entries plus the
+return path), which is as large as the reorder buffer itself and adds latency when both
+channels fill one port.
+
+The design instead gives ``ard_port_rob`` one ``ard_ram_1r1w`` line bank per channel (the
+1R1W RAM macro of the reorder buffer, once per channel): the bank of channel *c* is written
+only by channel *c*'s fills, in the cycle they arrive, so no fill is ever held and no bound is
+needed. A flop per slot (``bank_r``) records the channel of the slot's line when it is filled;
+a beat reads the slot's bank (the read enable goes to that bank only) and the output stage
+selects that bank's read data with the bank index registered with the beat. The reorder
+bypass (a fill into the slot the sequencer waits for) compares each channel's fill slot with
+the current visit's slot; a slot holds one line of one channel, so at most one channel
+matches. The slot flags (full, error, fail-safe) take every channel's fill in the same cycle;
+the read table's "first line arrived" state (``ard_port_rd``) likewise.
+
+Assertions (``ard_port_rob``): every fill goes into a held, empty slot (per channel); two
+channels never fill the same slot in one cycle (``a_fill_distinct``); the bypass match is
+one-hot or zero (``a_byp_onehot``); no fill in the fail-safe.
+
+Cost and latency: at server-ddr5 each port has two banks of 64 x 512 bits (16
+``fakeregfile_64x64`` per port instead of 8) and 64 bank flops; a 2:1 multiplexer on the 512-bit
+read data after the RAM. At one channel (both DDR4 configurations) there is one bank and no
+bank flop (``g_bank_one``), the same RAM, bypass and output stage as before: the same
+latency (the idle row-hit read figure of server-rdimm, ``top.server_rdimm.perf_idle_lat``, see
+"Verification" below).
+
+Same-ID order across subchannels
+--------------------------------
+
+Nothing in the back end orders lines across the two channels; the reorder buffer does. Slots
+are allocated in transaction order and, within a transaction, in visit order (the link of each
+slot names the next visit's slot), before the line request leaves the port, whichever channel
+the line goes to. The R sequencer walks a transaction's visits along the links and sends a
+beat only when its visit's slot is full (or filled in that cycle), so lines that return out of
+order from the two subchannels wait in their slots. A same-ID successor is offered only after
+its predecessor committed its first beat (the table's predecessor link and ``blocked`` flag),
+and a committed transaction runs to RLAST without interleaving, so same-ID reads return in AR
+order regardless of the subchannels of their lines. The three deadlock-free return rules of
+the architecture page are unchanged: they concern slot allocation and stream start, not where
+a line comes from. Writes: the B queue is in AW order per port; a B is posted when all lines
+of its transaction were granted by the one arbiter, whose grant order is the memory order for
+both channels.
+
+Verification at server-ddr5
+---------------------------
+
+Lint (Verilator ``-Wall``, slang) and elaboration (Yosys) of ``ard_ddrc_server_ddr5`` include
+the DDR5 map and the two-bank reorder buffer. No test drives a port at server-ddr5 in this tree
+(the server-ddr5 top-level bench is separate work); the two-bank reorder buffer is exercised at
+one channel only, by every DDR4 top-level test.
 
 Not yet built or weak
 =====================

@@ -6,7 +6,8 @@
 // hazard (wait) vectors. Grant order is the memory order for overlapping lines; the exclusive
 // monitor (ard_arb_excl) sees every grant in that order and drops the lines of a failing
 // exclusive write. With CFG.NUM_CH = 2 (server-ddr5) each line goes to the queues and write
-// buffer of its channel (line-address bit 30); hazards, merges and forwards stay in a channel.
+// buffer of its channel (CH_SEL_BIT, bit 31 of the controller line address); hazards, merges
+// and forwards stay in a channel.
 // Pipeline: grant (g), compare (g+1), reduce (g+2), decide (g+3); a read granted while no
 // write entry or write request exists skips the CAM and is inserted in g+1 (idle bypass).
 // Latency: see doc/units/arb.rst (idle read: grant to read-queue insert within 2 cycles).
@@ -165,16 +166,23 @@ module ard_arb
     logic                      poison;
   } wr_payload_t;
 
-  // Channel of a line address, one-hot: the subchannel bit with two channels, else channel 0
-  // (bit 30 is then a rank bit).
+  // Channel of a line address, one-hot: the channel-select bit with two channels, else channel 0
+  // (bit 31 is then the reserved bit, always 0).
   function automatic logic [NCH-1:0] ch_onehot(input line_addr_t addr);
     logic [LINE_ADDR_W-1:0] bits;
     logic [NCH-1:0] oh;
     bits = addr;
     for (int c = 0; c < NCH; c++) begin
-      oh[c] = (NCH == 1) || (bits[DDR5_CW_SUBCH_BIT] == c[0]);
+      oh[c] = (NCH == 1) || (bits[CH_SEL_BIT] == c[0]);
     end
     return oh;
+  endfunction
+
+  // The line address belongs to the channel of index ch (assertions; at most two channels).
+  function automatic logic in_ch(input line_addr_t addr, input logic ch);
+    logic [LINE_ADDR_W-1:0] bits;
+    bits = addr;
+    return (NCH == 1) || (bits[CH_SEL_BIT] == ch);
   endfunction
 
   // Channel-side index {c, i} of entry i of the channel given one-hot.
@@ -968,35 +976,35 @@ module ard_arb
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (op_busy_r & ~hold_r) == '0);
   for (genvar c = 0; c < NCH; c++) begin : g_ch_sva
-    logic [NCH-1:0] red_ch;
-    logic [NCH-1:0] mw_ch;
+    logic red_ch;
+    logic mw_ch;
 
-    assign red_ch = ch_onehot(red_hdr_r.addr);
-    assign mw_ch  = ch_onehot(i_mw_addr[c]);
+    assign red_ch = in_ch(red_hdr_r.addr, 1'(c));
+    assign mw_ch  = in_ch(i_mw_addr[c], 1'(c));
 
     // Credits of the channel: every one not free is held by a write of the channel in stage
     // C, R or D or by its outstanding operations.
     a_op_cred_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(op_ops[c]) + 32'(cmp_vld_r && cmp_hdr_r.is_wr && cmp_ch[c]) +
-      32'(red_vld_r && red_hdr_r.is_wr && red_ch[c]) + 32'(dec_is_wr && dec_ch[c]) ==
+      32'(red_vld_r && red_hdr_r.is_wr && red_ch) + 32'(dec_is_wr && dec_ch[c]) ==
       WBUF_OP_CREDITS - 32'(op_cred[c]));
     // Every entry of a channel's queues belongs to that channel.
     for (genvar i = 0; i < RQD; i++) begin : g_rq_ch
-      logic [NCH-1:0] entry_ch;
-      assign entry_ch = ch_onehot(i_rq_addr[c][i]);
+      logic entry_ch;
+      assign entry_ch = in_ch(i_rq_addr[c][i], 1'(c));
       a_rq_entry_ch :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rq_valid[c][i] |-> entry_ch[c]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rq_valid[c][i] |-> entry_ch);
     end
     for (genvar i = 0; i < WQD; i++) begin : g_wq_ch
-      logic [NCH-1:0] entry_ch;
-      assign entry_ch = ch_onehot(i_wq_addr[c][i]);
+      logic entry_ch;
+      assign entry_ch = in_ch(i_wq_addr[c][i], 1'(c));
       a_wq_entry_ch :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wq_valid[c][i] |-> entry_ch[c]);
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wq_valid[c][i] |-> entry_ch);
     end
     // A maintenance write asks its own channel.
     a_mw_own_ch :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mw_valid[c] |-> mw_ch[c]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mw_valid[c] |-> mw_ch);
   end
   a_mw_port_excl :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !((o_mw_ready != '0) && (gnt != '0)));

@@ -3,10 +3,10 @@
 // Function: rd_hits[c * RDQ_DEPTH + i] = read entry i of channel c is valid, holds the same
 // line and does not retire in this cycle; wr_hits likewise for the write entries; wr_cand =
 // the hit write entries that are the youngest of their line (one-hot or zero while each write
-// queue keeps one youngest per line). With two channels the subchannel bit (line-address bit
-// 30) names the channel and every entry of channel c holds it equal to c: the entries are
-// compared on the other 31 bits and qualified by one channel match per channel, so a line
-// never hits an entry of the other channel.
+// queue keeps one youngest per line). With two channels the channel-select bit (CH_SEL_BIT,
+// bit 31 of the controller line address) names the channel and every entry of channel c holds
+// it equal to c: the entries are compared on the other 31 bits and qualified by one channel
+// match per channel, so a line never hits an entry of the other channel.
 // Latency: combinational; ard_arb registers the results (compare stage of its pipeline).
 // Timing: a 31- or 32-bit equality per entry (XOR and an AND tree) in parallel for all
 // entries (2 x 32 entries at server-ddr5, as many as the 64 of server-rdimm's queues).
@@ -35,10 +35,10 @@ module ard_arb_cam
 );
 
   localparam int unsigned NCH = CFG.NUM_CH;
-  // Bits compared per entry: all 32 with one channel (bit 30 is then a rank bit), all but the
-  // subchannel bit with two.
+  // Bits compared per entry: all 32 with one channel (bit 31 is then the reserved bit), all but
+  // the channel-select bit with two.
   localparam logic [LINE_ADDR_W-1:0] CMP_MASK = (NCH > 1) ?
-      ~(LINE_ADDR_W'(1) << DDR5_CW_SUBCH_BIT) : '1;
+      ~(LINE_ADDR_W'(1) << CH_SEL_BIT) : '1;
 
   if (!cfg_ok(CFG) || (NCH > 2)) begin : g_cfg_check
     $error("ard_arb_cam: unsupported configuration");
@@ -51,7 +51,7 @@ module ard_arb_cam
 
   always_comb begin : p_ch_match
     for (int c = 0; c < NCH; c++) begin
-      ch_match[c] = (NCH == 1) || (req_bits[DDR5_CW_SUBCH_BIT] == c[0]);
+      ch_match[c] = (NCH == 1) || (req_bits[CH_SEL_BIT] == c[0]);
     end
   end
 

@@ -22,6 +22,7 @@ module ard_port
   import ard_csr_pkg::*;
   import ard_port_pkg::*;
   import ard_port_regs_pkg::*;
+  import ard_ddr5_pkg::ddr5_amap_cfg_t;
 #(
   parameter cfg_t        CFG      = CFG_SERVER_RDIMM,
   parameter int unsigned PORT_IDX = 0
@@ -78,7 +79,11 @@ module ard_port
   // Controller clock domain
   input  logic                          i_clk,
   input  logic                          i_rst_n,         // synchronized to i_clk
-  input  amap_cfg_t                     i_amap,
+  // verilator lint_off UNUSEDSIGNAL
+  // (a configuration reads the map settings of its own protocol only)
+  input  amap_cfg_t                     i_amap,          // DDR4 address map
+  input  ddr5_amap_cfg_t                i_d5_amap,       // DDR5 address map (PROTO_DDR5)
+  // verilator lint_on UNUSEDSIGNAL
   input  sec_cfg_t                      i_sec,           // secure-region filter settings
   // verilator lint_off UNUSEDSIGNAL
   // (the port takes the enable, kind, port, once and skip fields only)
@@ -115,11 +120,11 @@ module ard_port
   output logic [AXI_ADDR_W-1:0]         o_deny_wr_addr,
   output logic [AXI_PROT_W-1:0]         o_deny_rd_prot,
   output logic [AXI_PROT_W-1:0]         o_deny_wr_prot,
-  // Reorder-buffer fill from ard_rdret
-  input  logic                          i_rob_wr_valid,
-  input  logic [CFG.SLOT_W-1:0]         i_rob_wr_slot,
-  input  logic [CFG.LINE_W-1:0]         i_rob_wr_data,
-  input  logic                          i_rob_wr_err,    // answer the line's beats SLVERR
+  // Reorder-buffer fills from the read return path of each channel (one per channel per cycle)
+  input  logic [CFG.NUM_CH-1:0]                      i_rob_wr_valid,
+  input  logic [CFG.NUM_CH-1:0][CFG.SLOT_W-1:0]      i_rob_wr_slot,
+  input  logic [CFG.NUM_CH-1:0][CFG.LINE_W-1:0]      i_rob_wr_data,
+  input  logic [CFG.NUM_CH-1:0]                      i_rob_wr_err,  // answer the line SLVERR
   // Status
   output logic                          o_par_err,       // pulse: AXI address or W parity error
   output logic                          o_busy,          // a transaction is outstanding
@@ -425,7 +430,8 @@ module ard_port
   // In the fail-safe no fill is taken: a slot still waiting for its line is answered SLVERR
   // by the reorder buffer and may already hold a new transaction's visit when a late line of
   // the back end would arrive.
-  logic                   rob_fill;
+  logic [CFG.NUM_CH-1:0]  rob_fill;
+  amap_cfg_t              amap_win;   // map settings with the window of the protocol's map
   logic                   alloc_valid;
   logic                   alloc_first;
   logic [TW-1:0]          alloc_txn;
@@ -460,14 +466,25 @@ module ard_port
   logic [TW-1:0]          ar_txn;
   logic [CFG.MAX_RD_TXN-1:0][AXI_ID_W-1:0] txn_id;
 
-  assign rob_fill = i_rob_wr_valid && !i_fs;
+  assign rob_fill = i_rob_wr_valid & {CFG.NUM_CH{!i_fs}};
+
+  // The burst decode checks the mapped window per transaction (DECERR in same-ID order) with
+  // the window fields of the protocol's map; the line map itself is ard_port_map's.
+  always_comb begin : c_amap_win
+    amap_win = i_amap;
+    if (CFG.PROTO == PROTO_DDR5) begin
+      amap_win.win_base  = i_d5_amap.win_base;
+      amap_win.win_limit = i_d5_amap.win_limit;
+    end
+  end
 
   ard_port_rd #(
     .CFG(CFG)
   ) u_rd (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
-    .i_amap            (i_amap),
+    .i_amap            (amap_win),
+    .i_d5_amap         (i_d5_amap),
     .i_ar_deny         (ar_deny),
     .i_deny_decerr     (i_sec.decerr),
     .i_ar_valid        (ar_valid),
@@ -584,7 +601,8 @@ module ard_port
   ) u_wr (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
-    .i_amap            (i_amap),
+    .i_amap            (amap_win),
+    .i_d5_amap         (i_d5_amap),
     .i_aw_deny         (aw_deny),
     .i_deny_decerr     (i_sec.decerr),
     .i_par_inj_en      (par_inj_en),

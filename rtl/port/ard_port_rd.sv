@@ -17,6 +17,7 @@
 // already registered stays frozen (no grant comes) and is dropped by i_fs_clr.
 module ard_port_rd
   import ard_pkg::*;
+  import ard_ddr5_pkg::ddr5_amap_cfg_t;
   import ard_csr_pkg::*;
   import ard_port_pkg::*;
 #(
@@ -24,7 +25,8 @@ module ard_port_rd
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
-  input  amap_cfg_t                     i_amap,
+  input  amap_cfg_t                     i_amap,          // DDR4 map; the window in both
+  input  ddr5_amap_cfg_t                i_d5_amap,       // DDR5 map (PROTO_DDR5)
   // Secure-region filter's answer for the AR FIFO head (ard_port_sec)
   input  logic                          i_ar_deny,
   input  logic                          i_deny_decerr,   // denied: DECERR (0: SLVERR)
@@ -43,9 +45,9 @@ module ard_port_rd
   // Fail-safe
   input  logic                          i_fs,
   input  logic                          i_fs_clr,
-  // Reorder-buffer fill (observed: first line of a transaction arrived)
-  input  logic                          i_rob_wr_valid,
-  input  logic [CFG.SLOT_W-1:0]         i_rob_wr_slot,
+  // Reorder-buffer fills of each channel (observed: first line of a transaction arrived)
+  input  logic [CFG.NUM_CH-1:0]                 i_rob_wr_valid,
+  input  logic [CFG.NUM_CH-1:0][CFG.SLOT_W-1:0] i_rob_wr_slot,
   // Slot allocation events to the R sequencer
   output logic                          o_alloc_valid,
   output logic                          o_alloc_first,   // first visit of its transaction
@@ -263,10 +265,11 @@ module ard_port_rd
     end
   end
 
-  ard_port_amap #(
+  ard_port_map #(
     .CFG(CFG)
-  ) u_amap (
+  ) u_map (
     .i_amap     (i_amap),
+    .i_d5_amap  (i_d5_amap),
     .i_addr     (spl_act_r ? spl_addr_r : i_ar.addr),
     .o_line     (map_line),
     .o_line_par (map_par)
@@ -399,8 +402,10 @@ module ard_port_rd
       if (i_commit_valid && t_blocked_r[t] && (t_pred_r[t] == i_commit_txn)) begin
         t_blocked_nxt[t] = 1'b0;
       end
-      if (i_rob_wr_valid && !t_nodata[t] && (t_slot_r[t] == i_rob_wr_slot)) begin
-        t_ready_nxt[t] = 1'b1;
+      for (int c = 0; c < CFG.NUM_CH; c++) begin
+        if (i_rob_wr_valid[c] && !t_nodata[t] && (t_slot_r[t] == i_rob_wr_slot[c])) begin
+          t_ready_nxt[t] = 1'b1;
+        end
       end
       if (ar_pop && tail_hit[t]) t_tail_nxt[t] = 1'b0;
     end

@@ -1,12 +1,14 @@
 // ard_port_rob: reorder buffer and R beat sequencer of the port front-end.
-// Function: CFG.ROB_SLOTS line slots in ard_ram_1r1w, filled by the read return path; per slot
-// a full and an error flag and a link to the slot of the next visit of the same transaction.
+// Function: CFG.ROB_SLOTS line slots, filled by the read return path of each channel (one fill
+// per channel per cycle, never held); one ard_ram_1r1w line bank per channel, written only by
+// its channel, and per slot the bank that holds its line, a full and an error flag and a link
+// to the slot of the next visit of the same transaction.
 // The sequencer holds one transaction at a time, taken from the registered offer of
 // ard_port_rd when empty or with its last beat; before its first beat it may move to an offer
 // whose line has arrived; from the first beat on it runs to RLAST without interleaving. Each
-// beat reads the whole line of its visit (or takes it from the fill input when the line
-// arrives in that cycle: reorder bypass) and sends the beat's bus-width part with
-// fresh even byte parity. A slot is released with the last beat of its visit.
+// beat reads the whole line of its visit from the slot's bank (or takes it from the fill input
+// when the line arrives in that cycle: reorder bypass) and sends the beat's bus-width part
+// with fresh even byte parity. A slot is released with the last beat of its visit.
 // Fail-safe (i_fs): every slot that is allocated and still waits for its line is marked full
 // with an error (a fail-safe line): its beats are answered SLVERR with zero data. A read whose
 // stream carried a fail-safe line, or that was decoded in the fail-safe, pulses o_fs_txn with
@@ -24,11 +26,11 @@ module ard_port_rob
   input  logic                          i_rst_n,
   // Fail-safe: answer the slots still waiting for their line
   input  logic                          i_fs,
-  // Reorder-buffer fill from the read return path
-  input  logic                          i_rob_wr_valid,
-  input  logic [CFG.SLOT_W-1:0]         i_rob_wr_slot,
-  input  logic [CFG.LINE_W-1:0]         i_rob_wr_data,
-  input  logic                          i_rob_wr_err,
+  // Reorder-buffer fills from the read return path of each channel
+  input  logic [CFG.NUM_CH-1:0]                 i_rob_wr_valid,
+  input  logic [CFG.NUM_CH-1:0][CFG.SLOT_W-1:0] i_rob_wr_slot,
+  input  logic [CFG.NUM_CH-1:0][CFG.LINE_W-1:0] i_rob_wr_data,
+  input  logic [CFG.NUM_CH-1:0]                 i_rob_wr_err,
   // Slot allocation events from ard_port_rd
   input  logic                          i_alloc_valid,
   input  logic                          i_alloc_first,
@@ -82,6 +84,8 @@ module ard_port_rob
   localparam int unsigned BUS_W = $clog2(CFG.AXI_STRB_W);
   localparam int unsigned CHUNKS = CFG.BEATS_PER_LINE;
   localparam int unsigned CHUNK_W = (CHUNKS > 1) ? $clog2(CHUNKS) : 1;
+  localparam int unsigned NCH = CFG.NUM_CH;
+  localparam int unsigned CH_W = clog2_min1(NCH);
 
   // ---------------------------------------------------------------------------------------------
   // Slot state
@@ -98,6 +102,8 @@ module ard_port_rob
   logic [S-1:0]         fsl_r;      // answered by the fail-safe (no line)
   logic [S-1:0]         fsl_nxt;
   logic [S-1:0]         fs_fill;
+  logic [S-1:0][CH_W-1:0] bank_r;   // channel whose bank holds the slot's line
+  logic [CH_W-1:0]      slot_bank;  // bank of the current visit's slot
 
   // ---------------------------------------------------------------------------------------------
   // Sequencer state
@@ -146,9 +152,24 @@ module ard_port_rob
   logic              switch_ok;
   logic              alloc_next;
   logic              alloc_for_eng;
+  logic [NCH-1:0]    byp_ch;     // channel c fills the current visit's slot in this cycle
+  logic              byp_err;
+  logic [CFG.LINE_W-1:0] byp_data;
+
+  // Bypass of a fill into the slot of the current visit. The channels fill different slots
+  // (a slot holds one line of one channel; assertion), so at most one channel matches.
+  always_comb begin : c_byp
+    byp_err  = 1'b0;
+    byp_data = '0;
+    for (int c = 0; c < NCH; c++) begin
+      byp_ch[c] = i_rob_wr_valid[c] && (i_rob_wr_slot[c] == eng_slot_r);
+      byp_err   = byp_err | (byp_ch[c] && i_rob_wr_err[c]);
+      byp_data  = byp_data | ({CFG.LINE_W{byp_ch[c]}} & i_rob_wr_data[c]);
+    end
+  end
 
   assign nodata    = (eng_kind_r != TXN_OK);
-  assign byp_hit   = i_rob_wr_valid && eng_slot_ok_r && (i_rob_wr_slot == eng_slot_r);
+  assign byp_hit   = eng_slot_ok_r && (|byp_ch);
   assign slot_full = full_r[eng_slot_r];
   assign data_ok   = nodata || (eng_slot_ok_r && (slot_full || byp_hit));
   assign fire      = eng_valid_r && !s1_stall && data_ok;
@@ -156,7 +177,7 @@ module ard_port_rob
   assign addr_nx   = beat_next(eng_addr_r, eng_size_r, eng_burst_r, eng_wmask_r);
   assign visit_end = beat_last || (addr_nx[PAGE_W-1:OFFS] != eng_addr_r[PAGE_W-1:OFFS]);
   assign src_byp   = !slot_full;
-  assign beat_err  = src_byp ? i_rob_wr_err : err_r[eng_slot_r];
+  assign beat_err  = src_byp ? byp_err : err_r[eng_slot_r];
   // Take the offer when empty or with the last beat; before the first beat, move to an offer
   // whose line has arrived when the own line has not (never to the own same-ID successor).
   assign switch_ok = eng_valid_r && !eng_commit_r && !fire && !nodata && !slot_full &&
@@ -240,10 +261,12 @@ module ard_port_rob
     fsl_nxt     = fsl_r | fs_fill;
     held_nxt    = held_r;
     link_ok_nxt = link_ok_r;
-    if (i_rob_wr_valid) begin
-      full_nxt[i_rob_wr_slot] = 1'b1;
-      err_nxt[i_rob_wr_slot]  = i_rob_wr_err;
-      fsl_nxt[i_rob_wr_slot]  = 1'b0;
+    for (int c = 0; c < NCH; c++) begin
+      if (i_rob_wr_valid[c]) begin
+        full_nxt[i_rob_wr_slot[c]] = 1'b1;
+        err_nxt[i_rob_wr_slot[c]]  = i_rob_wr_err[c];
+        fsl_nxt[i_rob_wr_slot[c]]  = 1'b0;
+      end
     end
     if (o_free_valid) begin
       full_nxt[eng_slot_r] = 1'b0;
@@ -296,7 +319,8 @@ module ard_port_rob
   // ---------------------------------------------------------------------------------------------
   // Line RAM and output stage
   // ---------------------------------------------------------------------------------------------
-  logic [CFG.LINE_W-1:0] ram_rdata;
+  logic [NCH-1:0][CFG.LINE_W-1:0] ram_rdata;
+  logic [CH_W-1:0]       s1_bank_r;  // bank read for the beat in the output stage
   logic                  s1_valid_r;
   logic                  s1_valid_nxt;
   logic [AXI_ID_W-1:0]   s1_id_r;
@@ -310,18 +334,38 @@ module ard_port_rob
   logic [CFG.LINE_W-1:0] s1_line;
   logic [BUS-1:0]        s1_data;
 
-  ard_ram_1r1w #(
-    .WIDTH (CFG.LINE_W),
-    .DEPTH (S)
-  ) u_ram (
-    .i_clk   (i_clk),
-    .i_wen   (i_rob_wr_valid),
-    .i_waddr (i_rob_wr_slot),
-    .i_wdata (i_rob_wr_data),
-    .i_ren   (fire && !nodata && !src_byp),
-    .i_raddr (eng_slot_r),
-    .o_rdata (ram_rdata)
-  );
+  // One line bank per channel: each takes its channel's fills in the cycle they arrive, so
+  // fills are never held or merged and no staging is needed, whatever the channels' rates.
+  for (genvar c = 0; c < NCH; c++) begin : g_bank
+    ard_ram_1r1w #(
+      .WIDTH (CFG.LINE_W),
+      .DEPTH (S)
+    ) u_ram (
+      .i_clk   (i_clk),
+      .i_wen   (i_rob_wr_valid[c]),
+      .i_waddr (i_rob_wr_slot[c]),
+      .i_wdata (i_rob_wr_data[c]),
+      .i_ren   (fire && !nodata && !src_byp && (slot_bank == CH_W'(c))),
+      .i_raddr (eng_slot_r),
+      .o_rdata (ram_rdata[c])
+    );
+  end
+
+  // Bank of each slot's line, written with the fill (one channel: always bank 0).
+  if (NCH > 1) begin : g_bank_sel
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        bank_r <= '0;
+      end else begin
+        for (int c = 0; c < NCH; c++) begin
+          if (i_rob_wr_valid[c]) bank_r[i_rob_wr_slot[c]] <= CH_W'(c);
+        end
+      end
+    end
+  end else begin : g_bank_one
+    assign bank_r = '0;
+  end
+  assign slot_bank = bank_r[eng_slot_r];
 
   assign s1_stall     = s1_valid_r && !i_r_ready;
   assign s1_valid_nxt = fire || s1_stall;
@@ -347,12 +391,13 @@ module ard_port_rob
       s1_last_r   <= beat_last;
       s1_resp_r   <= beat_resp;
       s1_byp_r    <= src_byp;
+      s1_bank_r   <= slot_bank;
       s1_zero_r   <= nodata || (!src_byp && fsl_r[eng_slot_r]);
     end
-    if (fire && !nodata && src_byp) s1_line_r <= i_rob_wr_data;
+    if (fire && !nodata && src_byp) s1_line_r <= byp_data;
   end
 
-  assign s1_line = s1_byp_r ? s1_line_r : ram_rdata;
+  assign s1_line = s1_byp_r ? s1_line_r : ram_rdata[s1_bank_r];
 
   always_comb begin : c_r_data
     s1_data = '0;
@@ -378,17 +423,27 @@ module ard_port_rob
   end
 
 `ifndef SYNTHESIS
-  a_fill_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rob_wr_valid |-> !full_r[i_rob_wr_slot]);
-  // Slots are held from their allocation to their release; a fill only into a held slot.
+  for (genvar c = 0; c < NCH; c++) begin : g_fill_sva
+    a_fill_free_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rob_wr_valid[c] |-> !full_r[i_rob_wr_slot[c]]);
+    // Slots are held from their allocation to their release; a fill only into a held slot.
+    a_fill_held_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rob_wr_valid[c] |-> held_r[i_rob_wr_slot[c]]);
+    // Two channels never fill one slot in the same cycle (a slot holds one line).
+    for (genvar d = c + 1; d < NCH; d++) begin : g_pair
+      a_fill_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (i_rob_wr_valid[c] && i_rob_wr_valid[d]) |-> (i_rob_wr_slot[c] != i_rob_wr_slot[d]));
+    end
+  end
   a_alloc_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !held_r[i_alloc_slot]);
-  a_fill_held_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rob_wr_valid |-> held_r[i_rob_wr_slot]);
   a_fs_no_fill :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fs |-> !i_rob_wr_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fs |-> (i_rob_wr_valid == '0));
+  a_byp_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(byp_ch));
   a_release_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> (slot_full || byp_hit));
   a_r_stable :

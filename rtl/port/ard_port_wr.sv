@@ -20,6 +20,7 @@
 // answered (in the B queue or in progress) never exceeds CFG.MAX_WR_TXN.
 module ard_port_wr
   import ard_pkg::*;
+  import ard_ddr5_pkg::ddr5_amap_cfg_t;
   import ard_csr_pkg::*;
   import ard_port_pkg::*;
 #(
@@ -27,7 +28,8 @@ module ard_port_wr
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
-  input  amap_cfg_t                     i_amap,
+  input  amap_cfg_t                     i_amap,          // DDR4 map; the window in both
+  input  ddr5_amap_cfg_t                i_d5_amap,       // DDR5 map (PROTO_DDR5)
   // Secure-region filter's answer for the AW FIFO head (ard_port_sec)
   input  logic                          i_aw_deny,
   input  logic                          i_deny_decerr,   // denied: DECERR (0: SLVERR)
@@ -382,10 +384,11 @@ module ard_port_wr
   // ---------------------------------------------------------------------------------------------
   // Request register
   // ---------------------------------------------------------------------------------------------
-  ard_port_amap #(
+  ard_port_map #(
     .CFG(CFG)
-  ) u_amap (
+  ) u_map (
     .i_amap     (i_amap),
+    .i_d5_amap  (i_d5_amap),
     .i_addr     (w_addr_r),
     .o_line     (map_line),
     .o_line_par (map_par)

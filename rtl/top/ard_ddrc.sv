@@ -260,6 +260,7 @@ module ard_ddrc
   logic [NCH-1:0][CFG.SLOT_W-1:0]        rob_wr_slot;
   logic [NCH-1:0][CFG.LINE_W-1:0]        rob_wr_data;
   logic [NCH-1:0]                        rob_wr_err;
+  logic [P-1:0][NCH-1:0]                 rob_wr_valid_port;  // the fills of port p, per channel
   logic [P-1:0]                          port_par_err;
   logic [P-1:0]                          port_busy;
   logic                                  wdog_tick;
@@ -289,6 +290,16 @@ module ard_ddrc
   logic [P-1:0][AXI_PROT_W-1:0]          deny_wr_prot;
   logic                                  sec_deny;
   reg_data_t                             port_reg_rdata;
+
+  // Every channel fills the reorder buffers in parallel: a port takes one fill per channel per
+  // cycle (doc/units/port.rst, "Reorder buffer").
+  always_comb begin : c_rob_wr_port
+    for (int p = 0; p < P; p++) begin
+      for (int c = 0; c < NCH; c++) begin
+        rob_wr_valid_port[p][c] = rob_wr_valid[c][p];
+      end
+    end
+  end
 
   for (genvar p = 0; p < P; p++) begin : g_port
     ard_port #(
@@ -341,6 +352,7 @@ module ard_ddrc
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
       .i_amap            (cfg.amap),
+      .i_d5_amap         (cfg.d5_amap),
       .i_sec             (sec_cfg),
       .i_inject          (cfg.inject),
       .o_rd_req_valid    (rd_req_valid[p]),
@@ -370,10 +382,10 @@ module ard_ddrc
       .o_deny_wr_addr    (deny_wr_addr[p]),
       .o_deny_rd_prot    (deny_rd_prot[p]),
       .o_deny_wr_prot    (deny_wr_prot[p]),
-      .i_rob_wr_valid    (rob_wr_valid[0][p]),
-      .i_rob_wr_slot     (rob_wr_slot[0]),
-      .i_rob_wr_data     (rob_wr_data[0]),
-      .i_rob_wr_err      (rob_wr_err[0]),
+      .i_rob_wr_valid    (rob_wr_valid_port[p]),
+      .i_rob_wr_slot     (rob_wr_slot),
+      .i_rob_wr_data     (rob_wr_data),
+      .i_rob_wr_err      (rob_wr_err),
       .o_par_err         (port_par_err[p]),
       .o_busy            (port_busy[p]),
       .i_wdog_tick       (wdog_tick),
@@ -620,7 +632,7 @@ module ard_ddrc
   logic                                  seq_mpr_rd_window;
   logic                                  halt_seq;
   logic                                  halt_fault;
-  logic                                  port_wr_grant;  // a port write granted by the arbiter
+  logic [NCH-1:0]                        port_wr_grant;  // a port write granted to channel c
   // DFI outputs of each channel
   // A DDR5 channel drives its DDR4 address bus inactive; the top level sends its CA word.
   // verilator lint_off UNUSEDSIGNAL
@@ -651,7 +663,17 @@ module ard_ddrc
   logic [NCH-1:0][DFI_PHASES-1:0][D5_CA_W-1:0]    ch_dfi_ca;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign port_wr_grant = |(wr_req_valid & wr_req_ready);
+  // The scrub unit of channel c counts the writes granted to its channel's queues: a port
+  // write goes to the channel of its line's channel-select bit (one channel at DDR4).
+  always_comb begin : c_port_wr_grant
+    for (int c = 0; c < NCH; c++) begin
+      port_wr_grant[c] = 1'b0;
+      for (int p = 0; p < P; p++) begin
+        port_wr_grant[c] |= wr_req_valid[p] && wr_req_ready[p]
+                         && ((NCH == 1) || (wr_req_addr[p][CH_SEL_BIT] == c[0]));
+      end
+    end
+  end
 
   // The settings, the unit register bus, the supervisor's hooks, the DFI sequencer's levels and
   // the DFI inputs reach every channel; the shared units take channel 0's interfaces (the DDR4
@@ -736,7 +758,7 @@ module ard_ddrc
       .o_port_hold              (port_hold[c]),
       .i_mw_drop                (mw_drop[c]),
       .i_wr_done                (wr_done[c]),
-      .i_port_wr_grant          (port_wr_grant),
+      .i_port_wr_grant          (port_wr_grant[c]),
       .i_wr_snoop_valid         (wr_snoop_valid[c]),
       .i_wr_snoop_addr          (wr_snoop_addr[c]),
       .o_rob_wr_valid           (rob_wr_valid[c]),

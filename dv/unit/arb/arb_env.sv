@@ -13,9 +13,10 @@
 // buffer); at the end the DRAM must equal the reference. Inserts, merges, supersedes and wait
 // vectors are checked against the queue models when the arbiter drives them.
 // Channels: with CFG.NUM_CH = 2 every queue, write-path and scheduler model exists once per
-// channel, the hot lines come in pairs that differ only in the subchannel bit (line-address bit
-// 30), and every insert, merge, forward and wait vector is checked to stay in the line's
-// channel.
+// channel, the lines are controller line addresses of server-ddr5 (doc/units/ddr5.rst: channel
+// bit 31, global bank index {rank, bg[2:0], ba[1:0]} in bits 30:25, bit 24 zero, row, column),
+// the hot lines come in pairs that differ only in the channel bit, and every insert, merge,
+// forward and wait vector is checked to stay in the line's channel.
 module arb_env
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -37,7 +38,7 @@ module arb_env
   localparam int unsigned LB = CFG.LINE_BYTES;
   localparam int unsigned NSLOT = CFG.ROB_SLOTS;
   localparam int unsigned NCH = CFG.NUM_CH;
-  localparam int unsigned SUBCH_BIT = 30;  // line-address bit of the channel with two channels
+  localparam int unsigned SUBCH_BIT = CH_SEL_BIT;  // line-address bit of the channel
   localparam int unsigned HOT_LINES = 6;
   localparam int unsigned COLD_LINES = 26;
 
@@ -364,7 +365,11 @@ module arb_env
         la.bg = BG_W'(j / 4);
         la.rank = RANK_W'((CFG.NUM_RANKS > 1) ? (j % CFG.NUM_RANKS) : 0);
         bits = la;
-        if (NCH > 1) bits[SUBCH_BIT] = 1'b0;
+        if (NCH > 1) begin
+          // controller line address: {channel 0, rank, bg[2:0], ba[1:0], 0, row, column}
+          bits = {1'b0, 1'((CFG.NUM_RANKS > 1) ? (j % CFG.NUM_RANKS) : 0), 3'(j / 4), 2'(j % 4),
+                  1'b0, 17'($urandom_range(0, 3)), 7'(j)};
+        end
       end else begin
         bits = lines[i-1];
         bits[SUBCH_BIT] = 1'b1;
