@@ -542,7 +542,7 @@ Cost and latency: at server-ddr5 each port has two banks of 64 x 512 bits (16
 read data after the RAM. At one channel (both DDR4 configurations) there is one bank and no
 bank flop (``g_bank_one``), the same RAM, bypass and output stage as before: the same
 latency (the idle row-hit read figure of server-rdimm, ``top.server_rdimm.perf_idle_lat``, see
-"Verification" below).
+"Verification at server-ddr5" below).
 
 Same-ID order across subchannels
 --------------------------------
