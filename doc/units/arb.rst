@@ -337,12 +337,13 @@ Verification at two channels: ``unit.arb_ch2`` (``dv/unit/arb_ch2``), the bench 
 ``dv/unit/arb`` with its queue, write-path and scheduler models once per channel, at
 ``ddr5_shared_cfg(CFG_SERVER_DDR5)``. Its lines are controller line addresses of server-ddr5
 (channel bit 31, global bank index {rank, bg[2:0], ba[1:0]} in bits 30:25, bit 24 zero) and its
-hot lines come in pairs that differ only in the channel bit, so a compare across channels would show as false hazards, merges into the other
-line or forwards of the other line's data. Checked on every cycle: each insert lands in the
-queue of its line's channel, wait vectors equal the same-line entries of that channel, merges go
-into an unissued entry of the same line, forwards come from a whole entry of the read's line,
-reads return the data of the newest older write, one insert or write-buffer operation per cycle
-over both channels, and every channel must see inserts, merges and forwards.
+hot lines come in pairs that differ only in the channel bit, so a compare across channels would
+show as false hazards, merges into the other line or forwards of the other line's data. Checked
+on every cycle: each insert lands in the queue of its line's channel, wait vectors equal the
+same-line entries of that channel, merges go into an unissued entry of the same line, forwards
+come from a whole entry of the read's line, reads return the data of the newest older write, one
+insert or write-buffer operation per cycle over both channels, and every channel must see
+inserts, merges and forwards.
 
 Runs of the channel change (tree ``1248d73``; the DDR4 runs on a copy of its working tree whose
 only difference is the then unused ``ddr5_shared_cfg``), each through ``dv/run_tests.py --jobs 2
