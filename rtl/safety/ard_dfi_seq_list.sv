@@ -272,17 +272,33 @@ module ard_dfi_seq_list
     end
   end
 
-  // Operation and argument of the step in execution, wait counter (datapath, enabled at the
-  // fetch, while waiting and while a skip settles).
+  // Operation, wait flag, argument and wait counter of the step in execution: control state
+  // (the step end, the maintenance request and the next state depend on them), reset, loaded
+  // at the fetch; the counter also counts while waiting and while a skip settles. Without the
+  // reset the counter's load logic at the fetch may combine the counter's old value with its
+  // inverse, which a gate-level start from X evaluates as unknown.
   always_ff @(posedge i_clk) begin
-    if ((state_r == S_FETCH) || (state_r == S_EXEC) || (state_r == S_SKIP_SETTLE)) begin
-      wait_r <= wait_nxt;
+    if (!i_rst_n) begin
+      wait_r   <= '0;
+      op_r     <= INIT_OP_END;
+      op_nck_r <= 1'b0;
+      arg_r    <= '0;
+    end else begin
+      if ((state_r == S_FETCH) || (state_r == S_EXEC) || (state_r == S_SKIP_SETTLE)) begin
+        wait_r <= wait_nxt;
+      end
+      if (state_r == S_FETCH) begin
+        op_r     <= init_op_e'(i_step_op[step_r][3:0]);
+        op_nck_r <= i_step_op[step_r][INIT_OP_NCK_BIT];
+        arg_r    <= i_step_arg[step_r][17:0];
+      end
     end
+  end
+
+  // Mode register of an MRS step (datapath, meaningful with o_mnt_req; enabled at the fetch).
+  always_ff @(posedge i_clk) begin
     if (state_r == S_FETCH) begin
-      op_r     <= init_op_e'(i_step_op[step_r][3:0]);
-      op_mr_r  <= i_step_op[step_r][INIT_OP_MR_LSB+:3];
-      op_nck_r <= i_step_op[step_r][INIT_OP_NCK_BIT];
-      arg_r    <= i_step_arg[step_r][17:0];
+      op_mr_r <= i_step_op[step_r][INIT_OP_MR_LSB+:3];
     end
   end
 
