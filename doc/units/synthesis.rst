@@ -178,8 +178,214 @@ there has the watchdog before its rebuild (``ard_port_wdog`` alone: 21,075 cells
 after, below). ard_regs' worst path starts at ``i_rst_n``, the synchronized reset, which a
 unit run times as an ordinary input.
 
+Run whole, tree ``9c973c3`` (a clone of that commit), ``make synth SYNTH_JOBS=2
+SYNTH_TIMEOUT=7200`` started 2026-12-20 at 08:08 UTC, two units side by side, on the shared
+host (load 9 to 16 on 8 cores). Figures of the units that had finished when this page was
+written, from each unit's ``summary.txt`` and the per-group lines of ``syn/run_unit.sh``
+(columns as in the table above):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - regs
+     - worst setup
+     - worst path (group, levels, start -> end)
+     - r2r slack (levels)
+     - hold
+     - status
+   * - ard_regs
+     - 15,532
+     - 2,449
+     - 1706.1
+     - i2r, 6, ``i_rst_n`` -> ``u_regfile.irq_status_r[28]``
+     - 1810.1 (12)
+     - 96.6
+     - ok
+   * - ard_port
+     - 132,711
+     - 21,954
+     - 482.6
+     - i2r, 28, ``i_fs`` -> ``u_rd.u_tr_ram.o_rdata[13]``
+     - 1097.1 (28)
+     - 76.1
+     - ok
+   * - ard_arb
+     - 37,738
+     - 5,264
+     - 516.9
+     - i2o, 19, ``i_wq_retire_idx[0]`` -> ``o_wr_ready[3]``
+     - 1102.7 (28)
+     - 103.2
+     - ok
+   * - ard_rdq
+     - 99,591
+     - 13,973
+     - 817.6
+     - i2o, 15, ``i_ins_addr[25]`` -> ``o_ins_hit``
+     - 1557.8 (19)
+     - 102.1
+     - ok
+   * - ard_wrq
+     - 120,646
+     - 22,158
+     - 940.9
+     - i2o, 14, ``i_retire_hold`` -> ``o_retire_idx[0]``
+     - 1661.5 (17)
+     - 94.5
+     - ok
+   * - ard_refresh
+     - 13,755
+     - 944
+     - 607.7
+     - i2r, 28, ``i_cfg[161]`` -> ``zq_cnt_r[22]``
+     - 877.6 (31)
+     - 75.0
+     - ok
+   * - ard_timing
+     - 53,954
+     - 4,205
+     - 789.0
+     - i2r, 27, ``i_row_cmd[28]`` -> ``g_bank[6].u_act.cnt_r[5]``
+     - 1206.1 (26)
+     - 100.6
+     - ok
+   * - ard_cim
+     - 85,000
+     - 12,342
+     - 324.9
+     - i2o, 24, ``i_row_cmd[29]`` -> ``o_irq_cim``
+     - 792.8 (32)
+     - 97.6
+     - ok
+   * - ard_dfi_cmd
+     - 4,787
+     - 809
+     - 1136.7
+     - i2r, 17, ``i_tim[503]`` -> ``o_dfi_odt[10]``
+     - 1809.8 (14)
+     - 101.0
+     - ok
+   * - ard_wrpath
+     - 69,319
+     - 10,952
+     - 975.3
+     - i2o, 14, ``i_col_cmd[38]`` -> ``o_rmw_done_valid``
+     - 1285.3 (17)
+     - 48.9
+     - ok
+
+No unit that finished has a negative setup or hold slack. Still running when this page was
+written: ard_sched, ard_rdret; not yet started: ard_errlog, ard_scrub, ard_dfi_seq,
+ard_safety. The target's verdict and its closing table for ``9c973c3`` are therefore not
+known. ard_cim, ard_dfi_cmd and ard_wrpath give the figures of ``099f9a2`` again: their
+files are the same in both trees (``git diff --stat 099f9a2 9c973c3`` lists only new DDR5
+files and ``ard_pkg`` there).
+
 The whole flow (floorplan to route) runs from the same configuration and SDC, one
 automotive-x8 unit at a time, with ``make pnr UNIT=<module>`` (section "Layout (make pnr)").
+
+Area by unit
+============
+
+Where the cells of the two shipped configurations go, from synthesis products that exist (no
+run was made for this table). *regs (top)*: the registers of the flat automotive-x8 top level
+of tree ``5f905e8`` (``ARD_TIMEOUT=7200 syn/run_unit.sh top automotive_x8`` on an export of
+that tree's ``rtl/``: 455,912 cells, 64,592 registers), counted by the instance path of each
+flop in ``1_2_yosys.v``, which keeps the hierarchy in flop names; the combinational cells of a
+flat netlist are named by ABC without a hierarchy, so the cell count per unit comes from the
+unit's own synthesis (*cells, unit run*, with its tree and the run it came from). server-rdimm:
+``make synth`` on ``9c973c3`` (above) where that unit had finished, else on ``099f9a2``. The
+port is instantiated twice at automotive-x8 (the register count is of both ports) and four
+times at server-rdimm (the cell count is of one). *n/r*: no figure of this configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - automotive-x8 regs (top)
+     - automotive-x8 cells, unit run
+     - server-rdimm cells (regs)
+   * - ard_port (x2 / x4)
+     - 28,906
+     - n/r
+     - 132,711 (21,954), ``9c973c3``
+   * - ard_wrpath
+     - 9,092
+     - n/r
+     - 69,319 (10,952), ``099f9a2``
+   * - ard_rdret
+     - 6,734 and 6 ``fakeregfile_64x64``
+     - n/r
+     - n/r
+   * - ard_cim
+     - 5,039
+     - n/r
+     - 85,000 (12,342), ``099f9a2``
+   * - ard_regs
+     - 2,438
+     - n/r
+     - 15,532 (2,449), ``9c973c3``
+   * - ard_arb
+     - 2,389
+     - 13,743, ``5f905e8`` (``syn/run_unit.sh ard_arb automotive_x8``)
+     - 37,738 (5,264), ``9c973c3``
+   * - ard_scrub
+     - 2,011
+     - 13,034, ``099f9a2`` (layout)
+     - n/r
+   * - ard_timing
+     - 1,241
+     - n/r
+     - 53,954 (4,205), ``9c973c3``
+   * - ard_wrq
+     - 1,176
+     - n/r
+     - 120,646 (22,158), ``9c973c3``
+   * - ard_errlog
+     - 917
+     - 5,562, ``9c973c3`` (layout)
+     - n/r
+   * - ard_dfi_seq
+     - 893
+     - 8,808, ``5f905e8`` (layout)
+     - n/r
+   * - ard_sched
+     - 839
+     - n/r
+     - 123,009 (2,895), ``099f9a2``
+   * - ard_safety
+     - 835
+     - 3,963, ``0ff0115`` (layout)
+     - n/r
+   * - ard_rdq
+     - 700
+     - n/r
+     - 99,591 (13,973), ``9c973c3``
+   * - ard_port_regs (top level)
+     - 532
+     - n/r
+     - n/r
+   * - ard_refresh
+     - 472
+     - 3,592, ``9020b6f`` (layout)
+     - 13,755 (944), ``9c973c3``
+   * - ard_dfi_cmd
+     - 331
+     - 2,098, ``41a1895`` (layout)
+     - 4,787 (809), ``099f9a2``
+   * - top level, reset synchronizers
+     - 41
+     - n/r
+     - n/r
+
+Inside the two automotive-x8 ports the registers are the reorder buffer (``u_rob``, 9,682),
+the R and W channel FIFOs (5,294 and 5,198; 256-bit data words crossing from the port clock),
+the write and read line splitters (2,042 and 1,610), the AR and AW FIFOs (1,406 each), the
+watchdog (632) and the R and B retire logic (620 and 356). The flop count is a floor for a
+unit's area, not its size: at server-rdimm the scheduler has 2,895 registers in 123,009 cells
+(the selection logic over 64 entries), the write queue 22,158 in 120,646.
 
 Flow settings
 =============
@@ -902,6 +1108,21 @@ two attempts in this run. None of these units has a routed figure:
   synthesis (1,866 um^2); floorplan, placement, clock tree and global routing (672 s) completed,
   and it was in detailed routing when this page was written: no figure yet.
 
+2026-12-20, ard_errlog again, ``make pnr UNIT=ard_errlog PNR_CORES=2`` on tree ``9c973c3`` (a
+clone of that commit), started at 08:10 UTC: 5,562 cells after synthesis (811 um^2), 807 um^2
+at 40 % after detailed placement, 841 um^2 at 42 % after the clock tree; floorplan,
+placement, clock tree and global routing completed. The detailed router's first pass ended
+with 1,695 violations (6.5 minutes), its first optimization iteration with 245 (25.4 minutes,
+peak 2.6 GB), and in the second iteration, at 30 % with 245 violations, the kernel's
+out-of-memory killer ended the router (``openroad.bin``, 2.5 GB resident, about 09:00 UTC; the
+host's memory was held by other builds' compilers, 1.5 to 2.4 GB each). Best figure: 245
+violations left, no slack after routing. ard_dfi_seq was started next (``make pnr
+UNIT=ard_dfi_seq PNR_CORES=2``, tree ``5f905e8``, 09:21 UTC): 8,808 cells after synthesis,
+1,060 um^2 at 41 % after the clock tree, floorplan to global routing in 25 minutes (no antenna
+violation); it was stopped by hand at 09:48 UTC in the detailed router's first pass (10 %
+done, 0 violations) to free the host's layout slot for the top-level ``make xcheck`` of the
+fixed tree (section "Start from X"), so it has no routed figure.
+
 Not laid out (no figure): ard_errlog, ard_dfi_seq, ard_refresh,
 ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim, ard_wrpath, ard_rdret, ard_port. Layouts
 run one at a time on the shared host, and a unit of 2,000 to 4,000 cells took 29 to 99 minutes,
@@ -982,6 +1203,15 @@ handshake stub answers an X request with an X, so a stub cannot hide an unknown.
   maintenance valid and urgency, CKE, rank block, the two DFI low-power requests and the DRAM
   clock disable, the quiesce acknowledge, the two timeout faults (it also prints how many
   maintenance requests were acknowledged).
+* ard_arb: every valid, done and retire input 0 (no port request, empty queues, no maintenance
+  write), both queues able to allocate, and every data input (addresses, parity, slots, QoS,
+  exclusive fields, write data, retire indices) at X, as the unreset storage behind them is at
+  the top level (``+XCHECK_DATA_ZERO``: at 0); 19 outputs: the read and write request readies,
+  the exclusive monitor's answer valids and its pass and fail events, the maintenance-write
+  ready and drop, write done, the snoop valid, the read- and write-queue insert valids, the
+  supersede and merge valids, the write-queue hold and forward-pending vectors, the
+  write-buffer operation and forwarding valids and the forwarding event (the exclusive answer
+  and the insert, operation and forwarding fields are counted).
 
 Logs: ``build/xcheck[_<module>]/compile.log``, ``reset.log``, ``no_reset.log``. Icarus prints
 "sorry: ifnone with an edge-sensitive path is not supported" for the cell models' timing
@@ -1030,6 +1260,37 @@ new ``ard_arb_opcred``), the top level's arbiter wiring and the RLAST gate; whic
 gate brings the unknown value, and whether it is a register without reset or the cell models'
 pessimism, was not analysed (no second synthesis fitted the time). The top-level simulations
 (Verilator, random initial values) pass on the same tree.
+
+Cause, found on tree ``5f905e8`` (main after ``ca71ea3``; ``ARD_TIMEOUT=7200
+syn/run_unit.sh top automotive_x8`` on an export of its ``rtl/``: 455,912 cells, 64,592
+registers, +679.1 ps setup, +48.4 ps hold, about 60 minutes on the loaded host). On that
+netlist the bench (``make xcheck``'s first run) fails as on ``ca71ea3``, with the same 10
+outputs at the same times (``o_dfi_cke``, ``o_dfi_reset_n`` and ``o_dfi_init_start`` at 275 ns,
+the command strobes at 282.5 ns, ``o_fault_ue`` at 285 ns, ``o_fault_fatal`` at 287.5 ns). It was
+run with a VCD dump of the whole netlist from the release of the resets (200 ns) to
+295 ns, and the first change from a known value to X of every net was listed (a scratch run:
+the bench, the cell models and a dump module, nothing of it in the repository). The first
+control net to become unknown is the DFI sequencer's initialization-list wait counter
+(``u_dfi_seq.u_list.wait_r``, a register without reset in ``ard_dfi_seq_list``): after the
+PHY stub's ``init_complete`` the list engine fetches step 0 at 246 ns and loads the counter
+from the step's argument (0), but bit 0 stays X. Its next-state cone in the netlist at the fetch
+is ``AO32(A1=0, A2=1, A3=1, B1=OR3(wait_r[0], 0, 0), B2=NAND2(wait_r[0], 1))``, that is
+``wait_r[0] & ~wait_r[0]``, 0 in hardware but X in the cell models when the old value is X. The
+step's wait then decrements an unknown LSB, the borrow spreads X into ``wait_r[1]`` (256 ns)
+and up to bit 23 (268 ns), the step-end comparison becomes unknown, and with it the list's
+state register (268.75 ns), its status, ``init_start``, RESET_n, CKE, the initialization
+interrupt and, through the supervisor, the fault outputs. The arbiter is not involved: its own
+bench (``make xcheck UNIT=ard_arb XCHECK_NETLIST=<netlist>`` on the synthesized automotive-x8
+ard_arb of ``5f905e8``, 13,743 cells, 2,398 registers) passed, all 19 control outputs known for
+2,000 cycles with the data inputs at X and with them at 0, and the run without reset found 12
+of 19 unknown. Why the netlist of ``f3ea78b`` kept these outputs known was not examined (its
+mapping of the same logic was not looked at; the list engine is the same in both trees).
+The fix is in the RTL: the step's operation, wait flag, argument and wait counter are control
+state (they decide the step end, the maintenance request and the next state) and are now
+reset in ``ard_dfi_seq_list``; the mode-register number stays a datapath register.
+``make xcheck`` on the fixed tree (``c343cfa``, an export of the commit, ``ARD_TIMEOUT=6600
+make xcheck`` in the host's layout slot) was started at 09:49 UTC and had not finished when this page was written (its synthesis step
+was in ABC at 10:08).
 
 The error log has no routed netlist (section "Layout (make pnr)"); its bench was run on the
 synthesized netlist of its layout run instead, ``make xcheck UNIT=ard_errlog
@@ -1099,7 +1360,12 @@ model files: the flop took its inverted input at each rising edge and the clock 
 exactly the four edges of its enable window. The flow's own replacement flop models
 (``dff.v``, written for Verilator) are not used.
 
-Results: not run. The target was checked only for its failure without a netlist (``make gls``
+2026-12-20: ``make gls GLS_NETLIST=<netlist> GLS_JOBS=2`` with the flat automotive-x8 netlist
+of ``5f905e8`` (section "Start from X"; 455,912 cells; the tree before the DFI sequencer fix,
+whose extra resets do not change a run from random initial values) was started at 09:49 UTC
+in a sim slot; its Verilator build had not finished when this page was written.
+
+Earlier: not run. The target was checked only for its failure without a netlist (``make gls``
 in a clone without a synthesized top level: "gls: no netlist ...", exit status 2). With the
 netlist of ``f3ea78b`` above (455,022 cells) it waited for a sim slot of the shared host from
 05:40 UTC and was withdrawn unstarted at 05:51 UTC: the four slots stayed busy, and a build of
