@@ -1229,8 +1229,8 @@ without ``UNIT``) had not been run: two
 syntheses of the automotive-x8 top level on the loaded host did not produce a netlist in time
 (the first was ended in ABC with "wait: No child processes" while the host's memory was nearly
 exhausted, the second, ``ARD_TIMEOUT=4800 syn/run_unit.sh top automotive_x8 41a1895``, was
-stopped in ABC by its time limit of 4,800 s). The run of 2026-12-20 (below) fails, so the
-release requirement is not met at the top level.
+stopped in ABC by its time limit of 4,800 s). The runs of 2026-12-20 on ``f3ea78b``,
+``ca71ea3`` and ``5f905e8`` (below) fail; on ``c343cfa`` the top-level check passes.
 
 2026-12-20, the top level: ``make xcheck XCHECK_NETLIST=<netlist>`` with the flat
 automotive-x8 netlist of ``f3ea78b`` (section "Measured results", 455,022 cells; the target now
@@ -1289,8 +1289,14 @@ The fix is in the RTL: the step's operation, wait flag, argument and wait counte
 state (they decide the step end, the maintenance request and the next state) and are now
 reset in ``ard_dfi_seq_list``; the mode-register number stays a datapath register.
 ``make xcheck`` on the fixed tree (``c343cfa``, an export of the commit, ``ARD_TIMEOUT=6600
-make xcheck`` in the host's layout slot) was started at 09:49 UTC and had not finished when this page was written (its synthesis step
-was in ABC at 10:08).
+make xcheck`` in the host's layout slot, started 09:49 UTC) passed: the flat netlist has
+456,082 cells (the list's wait counter is now a flop with reset), synthesis about 54 minutes
+(its timing report was stopped: the timing verdict is not part of the check); after reset all
+31 control outputs were known for 2,000 cycles (``TEST PASSED``; data outputs at most 360
+unknown bits at one sample; ``o_dfi_init_start``, RESET_n and CKE 0 at the end), and the run
+without reset found 31 of 31 unknown, so the target ended "xcheck: passed" at 10:52 UTC.
+Other registers without reset of the same kind (a counter loaded before use, e.g. the MPR
+read engine's ``u_dfi_seq.u_mpr.wait_r``) were not examined; this window does not run them.
 
 The error log has no routed netlist (section "Layout (make pnr)"); its bench was run on the
 synthesized netlist of its layout run instead, ``make xcheck UNIT=ard_errlog
@@ -1363,7 +1369,8 @@ exactly the four edges of its enable window. The flow's own replacement flop mod
 2026-12-20: ``make gls GLS_NETLIST=<netlist> GLS_JOBS=2`` with the flat automotive-x8 netlist
 of ``5f905e8`` (section "Start from X"; 455,912 cells; the tree before the DFI sequencer fix,
 whose extra resets do not change a run from random initial values) was started at 09:49 UTC
-in a sim slot; its Verilator build had not finished when this page was written.
+in a sim slot; its Verilator build (one process, 4.7 GB resident, still verilating after 60
+minutes) had not finished when this page was written, so no gate-level test result exists.
 
 Earlier: not run. The target was checked only for its failure without a netlist (``make gls``
 in a clone without a synthesized top level: "gls: no netlist ...", exit status 2). With the
