@@ -180,8 +180,8 @@ unit run times as an ordinary input.
 
 Run whole, tree ``9c973c3`` (a clone of that commit), ``make synth SYNTH_JOBS=2
 SYNTH_TIMEOUT=7200`` started 2026-12-20 at 08:08 UTC, two units side by side, on the shared
-host (load 9 to 16 on 8 cores). Figures of the units that had finished when this page was
-written, from each unit's ``summary.txt`` and the per-group lines of ``syn/run_unit.sh``
+host (load 9 to 16 on 8 cores). Figures from each unit's ``summary.txt`` and the per-group
+lines of ``syn/run_unit.sh``
 (columns as in the table above):
 
 .. list-table::
@@ -243,6 +243,14 @@ written, from each unit's ``summary.txt`` and the per-group lines of ``syn/run_u
      - 877.6 (31)
      - 75.0
      - ok
+   * - ard_sched
+     - 123,009
+     - 2,895
+     - 159.2
+     - i2r, 37, ``i_rq_addr[1086]`` -> ``o_row_close_bank[5]``
+     - 476.3 (39)
+     - 93.7
+     - ok
    * - ard_timing
      - 53,954
      - 4,205
@@ -275,13 +283,52 @@ written, from each unit's ``summary.txt`` and the per-group lines of ``syn/run_u
      - 1285.3 (17)
      - 48.9
      - ok
+   * - ard_rdret
+     - 134,305
+     - 10,986
+     - 691.3
+     - i2o, 17, ``i_ecc[14]`` -> ``o_rob_wr_data[162]``
+     - 1002.8 (30)
+     - 48.4
+     - ok
+   * - ard_errlog
+     - 13,092
+     - 1,607
+     - 1058.9
+     - i2o, 11, ``i_ureg_addr[0]`` -> ``o_reg_rdata[2]``
+     - 1504.5 (18)
+     - 102.7
+     - ok
+   * - ard_scrub
+     - 21,088
+     - 3,297
+     - 1144.8
+     - i2o, 9, ``i_ureg_addr[1]`` -> ``o_reg_rdata[21]``
+     - 1321.3 (23)
+     - 98.9
+     - ok
+   * - ard_dfi_seq
+     - 9,294
+     - 902
+     - 1036.6
+     - i2o, 11, ``i_ureg_addr[4]`` -> ``o_reg_rdata[0]``
+     - 1572.5 (17)
+     - 101.9
+     - ok
+   * - ard_safety
+     - 5,721
+     - 933
+     - 1064.4
+     - i2o, 10, ``i_ureg_addr[6]`` -> ``o_reg_rdata[1]``
+     - 1657.9 (13)
+     - 97.0
+     - ok
 
-No unit that finished has a negative setup or hold slack. Still running when this page was
-written: ard_sched, ard_rdret; not yet started: ard_errlog, ard_scrub, ard_dfi_seq,
-ard_safety. The target's verdict and its closing table for ``9c973c3`` are therefore not
-known. ard_cim, ard_dfi_cmd and ard_wrpath give the figures of ``099f9a2`` again: their
-files are the same in both trees (``git diff --stat 099f9a2 9c973c3`` lists only new DDR5
-files and ``ard_pkg`` there).
+All 16 units finished with status ok (no negative setup or hold slack; worst setup +159.2 ps,
+ard_sched; worst hold +48.4 ps, ard_rdret): the run ended at 10:24 UTC with the target's closing
+table, which matches the rows above, and no failure line. ard_cim, ard_dfi_cmd and ard_wrpath
+give the figures of ``099f9a2`` again: their files are the same in both trees (``git diff
+--stat 099f9a2 9c973c3`` lists only new DDR5 files and ``ard_pkg`` there).
 
 The whole flow (floorplan to route) runs from the same configuration and SDC, one
 automotive-x8 unit at a time, with ``make pnr UNIT=<module>`` (section "Layout (make pnr)").
@@ -296,7 +343,7 @@ that tree's ``rtl/``: 455,912 cells, 64,592 registers), counted by the instance 
 flop in ``1_2_yosys.v``, which keeps the hierarchy in flop names; the combinational cells of a
 flat netlist are named by ABC without a hierarchy, so the cell count per unit comes from the
 unit's own synthesis (*cells, unit run*, with its tree and the run it came from). server-rdimm:
-``make synth`` on ``9c973c3`` (above) where that unit had finished, else on ``099f9a2``. The
+``make synth`` on ``9c973c3`` (above). The
 port is instantiated twice at automotive-x8 (the register count is of both ports) and four
 times at server-rdimm (the cell count is of one). *n/r*: no figure of this configuration.
 
@@ -314,15 +361,15 @@ times at server-rdimm (the cell count is of one). *n/r*: no figure of this confi
    * - ard_wrpath
      - 9,092
      - n/r
-     - 69,319 (10,952), ``099f9a2``
+     - 69,319 (10,952), ``9c973c3``
    * - ard_rdret
      - 6,734 and 6 ``fakeregfile_64x64``
      - n/r
-     - n/r
+     - 134,305 (10,986), ``9c973c3``
    * - ard_cim
      - 5,039
      - n/r
-     - 85,000 (12,342), ``099f9a2``
+     - 85,000 (12,342), ``9c973c3``
    * - ard_regs
      - 2,438
      - n/r
@@ -334,7 +381,7 @@ times at server-rdimm (the cell count is of one). *n/r*: no figure of this confi
    * - ard_scrub
      - 2,011
      - 13,034, ``099f9a2`` (layout)
-     - n/r
+     - 21,088 (3,297), ``9c973c3``
    * - ard_timing
      - 1,241
      - n/r
@@ -346,19 +393,19 @@ times at server-rdimm (the cell count is of one). *n/r*: no figure of this confi
    * - ard_errlog
      - 917
      - 5,562, ``9c973c3`` (layout)
-     - n/r
+     - 13,092 (1,607), ``9c973c3``
    * - ard_dfi_seq
      - 893
      - 8,808, ``5f905e8`` (layout)
-     - n/r
+     - 9,294 (902), ``9c973c3``
    * - ard_sched
      - 839
      - n/r
-     - 123,009 (2,895), ``099f9a2``
+     - 123,009 (2,895), ``9c973c3``
    * - ard_safety
      - 835
      - 3,963, ``0ff0115`` (layout)
-     - n/r
+     - 5,721 (933), ``9c973c3``
    * - ard_rdq
      - 700
      - n/r
@@ -374,7 +421,7 @@ times at server-rdimm (the cell count is of one). *n/r*: no figure of this confi
    * - ard_dfi_cmd
      - 331
      - 2,098, ``41a1895`` (layout)
-     - 4,787 (809), ``099f9a2``
+     - 4,787 (809), ``9c973c3``
    * - top level, reset synchronizers
      - 41
      - n/r
