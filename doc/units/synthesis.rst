@@ -1168,7 +1168,9 @@ UNIT=ard_dfi_seq PNR_CORES=2``, tree ``5f905e8``, 09:21 UTC): 8,808 cells after 
 1,060 um^2 at 41 % after the clock tree, floorplan to global routing in 25 minutes (no antenna
 violation); it was stopped by hand at 09:48 UTC in the detailed router's first pass (10 %
 done, 0 violations) to free the host's layout slot for the top-level ``make xcheck`` of the
-fixed tree (section "Start from X"), so it has no routed figure.
+fixed tree (section "Start from X"), so it has no routed figure. It was started again at
+10:53 UTC (the same command, resuming from the global route) and was running when this page
+was written.
 
 Not laid out (no figure): ard_errlog, ard_dfi_seq, ard_refresh,
 ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim, ard_wrpath, ard_rdret, ard_port. Layouts
