@@ -567,7 +567,10 @@ Verification at server-ddr5
 Lint (Verilator ``-Wall``, slang) and elaboration (Yosys) of ``ard_ddrc_server_ddr5`` include
 the DDR5 map and the two-bank reorder buffer. No test drives a port at server-ddr5 in this tree
 (the server-ddr5 top-level bench is separate work); the two-bank reorder buffer is exercised at
-one channel only, by every DDR4 top-level test.
+one channel only, by the DDR4 top-level tests. Run on tree ``69fb7bb``
+(``dv/run_tests.py --jobs 2 --only <name>``): ``top.automotive_x8.smoke``, ``.decerr`` and
+``.sec`` pass. Not run on that tree: the server-rdimm tests (``perf_idle_lat`` included, so the
+idle row-hit figure is not re-measured there) and ``excl``.
 
 Not yet built or weak
 =====================
