@@ -37,8 +37,7 @@ module ard_arb_cam
   localparam int unsigned NCH = CFG.NUM_CH;
   // Bits compared per entry: all 32 with one channel (bit 31 is then the reserved bit), all but
   // the channel-select bit with two.
-  localparam logic [LINE_ADDR_W-1:0] CMP_MASK = (NCH > 1) ?
-      ~(LINE_ADDR_W'(1) << CH_SEL_BIT) : '1;
+  localparam logic [LINE_ADDR_W-1:0] CMP_MASK = (NCH > 1) ? ~(LINE_ADDR_W'(1) << CH_SEL_BIT) : '1;
 
   if (!cfg_ok(CFG) || (NCH > 2)) begin : g_cfg_check
     $error("ard_arb_cam: unsupported configuration");

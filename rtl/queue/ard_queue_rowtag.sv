@@ -96,19 +96,19 @@ module ard_queue_rowtag
   // Hit of an inserted address as seen by the table and this cycle's broadcasts
   function automatic logic lookup_hit(input line_addr_t addr);
     logic [BIDX_W-1:0] b;
-    logic              hit;
+    logic              row_hit;
     b   = bidx(addr);
-    hit = open_r[b] && (row_r[b] == addr.row);
+    row_hit = open_r[b] && (row_r[b] == addr.row);
     if (i_row_open_valid && (open_bidx == b)) begin
-      hit = (i_row_open_row == addr.row);
+      row_hit = (i_row_open_row == addr.row);
     end
     if (i_row_close_valid && (close_bidx == b)) begin
-      hit = 1'b0;
+      row_hit = 1'b0;
     end
     if (i_row_close_all_valid && i_row_close_all_rank[rank_of_bidx(b)]) begin
-      hit = 1'b0;
+      row_hit = 1'b0;
     end
-    return hit;
+    return row_hit;
   endfunction
 
   // Open state of an inserted address's bank as seen by the table and this cycle's broadcasts

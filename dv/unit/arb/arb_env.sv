@@ -367,8 +367,15 @@ module arb_env
         bits = la;
         if (NCH > 1) begin
           // controller line address: {channel 0, rank, bg[2:0], ba[1:0], 0, row, column}
-          bits = {1'b0, 1'((CFG.NUM_RANKS > 1) ? (j % CFG.NUM_RANKS) : 0), 3'(j / 4), 2'(j % 4),
-                  1'b0, 17'($urandom_range(0, 3)), 7'(j)};
+          bits = {
+            1'b0,
+            1'((CFG.NUM_RANKS > 1) ? (j % CFG.NUM_RANKS) : 0),
+            3'(j / 4),
+            2'(j % 4),
+            1'b0,
+            17'($urandom_range(0, 3)),
+            7'(j)
+          };
         end
       end else begin
         bits = lines[i-1];
