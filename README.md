@@ -108,16 +108,34 @@ ALERT_n recovery, DDR4 write CRC, and a DFI 1:4 PHY interface.
   into both with the subchannel bit and the half index (swapped halves and the other
   subchannel's line are address errors); encoder and syndrome unit time-shared over the two
   halves, two decoders in parallel, the line's class the worse of its two; unit-tested
-  (`unit.ecc_ddr5`), not yet instantiated (the server-ddr5 channel is not built in this tree).
-- **DDR5 units of one server-ddr5 subchannel**, each built and checked by its own unit bench
-  against an independent reference, none yet in a top level (`doc/units/ddr5.rst` fixes their
-  shared packages and interfaces, with the timing register set `ard_ddr5_tim_pkg` and its
-  DDR5-3200 values): the timing engine `ard_timing_ddr5` (`unit.timing5`), the command
-  monitor's DDR5 rules `ard_cim_ddr5` (`unit.cim5`), the write-data and read-capture stages
-  with the two codewords (`ard_wrpath_wdata_ddr5`, `ard_rdret_cap_ddr5`,
-  `ard_rdret_dec_ddr5`; `unit.dpath5`), the address map with the hashed subchannel bit
-  (`ard_port_amap_ddr5`, `unit.amap5`) and the arbiter's per-channel interfaces (`ard_arb` at
-  two channels, `unit.arb_ch2`; one channel in the DDR4 configurations).
+  (`unit.ecc_ddr5`) and inside the read return path and write path at server-ddr5.
+- **server-ddr5 top level** (`ard_ddrc_server_ddr5`, `rtl/ard_server_ddr5.f`; configuration
+  `CFG_SERVER_DDR5_CTRL`, one `cfg_t` with `PROTO` = DDR5; `doc/units/ddr5.rst`): four 256-bit
+  AXI ports, two 40-bit subchannels of x4 devices, each its own channel module and DFI
+  interface (14-bit CA per phase, chip selects per rank, 320-bit data), two ranks of 32 banks
+  in 8 bank groups, BL16. Ports map lines with `ard_port_amap_ddr5` (hashed subchannel bit,
+  DECERR outside the window) into the controller line address (subchannel in bit 31, the 6-bit
+  global bank index where DDR4 has it) and keep one reorder-buffer RAM bank per channel; the
+  arbiter routes each line by its subchannel and its CAM spans both. In each channel: the
+  queues and scheduler with the bank organization from the configuration and DDR5 two-phase
+  command placement (ACT, RD, RDA, WR, WRA, MRW on two phases; PREpb, PREab, REFab on one;
+  phase 3 spills into the next cycle), the DDR5 timing engine `ard_timing_ddr5`, the monitor
+  `ard_cim` with the DDR5 rules of `ard_cim_ddr5` and its own timing copy, history, ALERT_n
+  and block recovery (PREab, replay), the DDR5 DFI command stage with CA parity toward the
+  registering clock driver, BL16 read data enables, the write path with the two-codeword stage
+  and the read return path with the two-codeword capture and decoders (retries, RMW, scrub and
+  reorder actions as at DDR4), the refresh manager issuing REFab, the scrub walker over the
+  subchannel. Shared units per channel: registers (DDR5 timing and map registers, a channel
+  select for the unit registers, events summed), error log (records name the channel, device
+  counters and marks per channel), DFI sequencer (list commands to every channel, MRW,
+  updates per channel, one initialization handshake), supervisor (watchdogs per channel).
+  The DDR5 units each keep their own unit bench (`unit.timing5`, `unit.cim5`, `unit.cim5_rec`,
+  `unit.dpath5`, `unit.wrrd5`, `unit.amap5`, `unit.arb_ch2`, `unit.sched5`, `unit.chan5`).
+  Not built at server-ddr5 (the next step of the DDR5 work): same-bank refresh (REFsb),
+  refresh management (RFM), power-down and self-refresh by command, ZQ calibration (ZQCal
+  Start/Latch), MRR, DDR5 write CRC, the DDR5 postponement and pull-in rules (the DDR4 refresh
+  manager's limits apply), a DDR5 reset value of the initialization list (tests use
+  init_skip).
 - **DDR5 RDIMM device model** of the DFI agent (`ard_ddr5_model`, one per subchannel on
   `ard_dfi5_if`, `ard_ddr5_rdimm` for both; `doc/units/ddr5_model.rst`): DDR5 command decode,
   bank state and every timing rule of `d5_tim_cfg_t` but the refresh-management and same-bank
@@ -156,8 +174,10 @@ ALERT_n recovery, DDR4 write CRC, and a DFI 1:4 PHY interface.
   `ard_failsafe_reinit` in the driver), with FAILSAFE status registers and IRQ_FAILSAFE.
 - **Channel module** (`ard_channel`): the back end of one channel (queues, scheduler, timing
   engine, refresh manager, monitor, DFI command stage, write path, read return path, scrub
-  walker) as one structural unit, instantiated once per channel (`cfg_t.NUM_CH`, 1 in both
-  DDR4 configurations) by the top level, which holds the shared units.
+  walker) as one structural unit, instantiated once per channel (`cfg_t.NUM_CH`: 1 in both
+  DDR4 configurations, 2 at server-ddr5) by the top level, which holds the shared units; the
+  protocol (`cfg_t.PROTO`) selects the DDR4 or DDR5 timing engine, rules, command stage and
+  codeword stages in generate blocks (`doc/units/channel.rst`).
 - **Registers** (`ard_regs`): APB4 slave with PSTRB, PPROT and PSLVERR, request/acknowledge
   crossing, configuration registers, unit-owned registers read through one read bus, 32
   interrupt status bits (20 in use), performance counters (`doc/registers.rst`, `sw/ard_regs.h`,
@@ -172,17 +192,19 @@ ALERT_n recovery, DDR4 write CRC, and a DFI 1:4 PHY interface.
 
 ## Configurations
 
-| parameter | server-rdimm | automotive-x8 |
-|---|---|---|
-| AXI ports x data width | 4 x 256 | 2 x 128 |
-| channel (data + check pins), device width | 72 (64+8), x4 | 40 (32+8), x8 |
-| ranks, banks, bank groups | 4, 16, 4 | 1, 16, 4 |
-| line, RS code length | 64 B, 76 | 32 B, 44 |
-| read / write queue entries | 64 / 64 | 8 / 8 |
-| reads / writes outstanding per port | 64 / 32 | 8 / 8 |
+| parameter | server-rdimm | automotive-x8 | server-ddr5 (next release, partial) |
+|---|---|---|---|
+| AXI ports x data width | 4 x 256 | 2 x 128 | 4 x 256 |
+| channel (data + check pins), device width | 72 (64+8), x4 | 40 (32+8), x8 | 2 subchannels x 40 (32+8), x4 |
+| ranks, banks, bank groups | 4, 16, 4 | 1, 16, 4 | 2, 32, 8 |
+| line, RS code length | 64 B, 76 | 32 B, 44 | 64 B (BL16), 2 codewords x 44 |
+| read / write queue entries | 64 / 64 | 8 / 8 | 32 / 32 per subchannel |
+| reads / writes outstanding per port | 64 / 32 | 8 / 8 | 64 / 32 |
 
-Top modules: `ard_ddrc_server_rdimm`, `ard_ddrc_automotive_x8` (file lists
-`rtl/ard_server_rdimm.f`, `rtl/ard_automotive_x8.f`).
+Top modules: `ard_ddrc_server_rdimm`, `ard_ddrc_automotive_x8`, `ard_ddrc_server_ddr5` (file
+lists `rtl/ard_server_rdimm.f`, `rtl/ard_automotive_x8.f`, `rtl/ard_server_ddr5.f`). Lint, elab
+and the tests run on all three; server-ddr5 lacks the features listed under "server-ddr5 top
+level" above.
 
 ## Layout
 
@@ -324,14 +346,17 @@ ard_cmd_path_syn server_rdimm 43a1f58`): 101,118 cells, worst setup slack +349.6
 +96.9 ps with the self-refresh and 2x / 4x refresh rules and the WR-to-RDA counters (tree
 `9020b6f`, flat, `ARD_TIMEOUT=9000 syn/run_unit.sh ard_cim server_rdimm 9020b6f`, 36 minutes;
 the block decision into the violation interrupt is its worst path; `doc/units/synthesis.rst`).
-`make synth` covers
-every unit of the top level; it was run whole on tree `099f9a2` in the background: ard_regs
-(15,532 cells, +1706.1 ps), ard_port (145,253, +730.6 ps), ard_arb (38,011, +553.0 ps), ard_rdq
-(99,591, +817.6 ps), ard_wrq (120,646, +940.9 ps), ard_refresh (13,755, +607.7 ps), ard_sched
-(123,009, +159.2 ps), ard_timing (53,954, +789.0 ps), ard_cim (85,000, +324.9 ps), ard_dfi_cmd
-(4,787, +1136.7 ps) and ard_wrpath (69,319, +975.3 ps) finished with status ok when this was
-written, the other five units were still running or waiting, so
-the target's verdict for that tree is not known (`doc/units/synthesis.rst`, "make synth"). The
+`make synth` (every unit of the top level, server-rdimm, `SYNTH_JOBS=2 SYNTH_TIMEOUT=7200`)
+was run whole on tree `9c973c3`: all 16 units finished with status ok, no negative setup or
+hold slack at 2500 ps before placement: ard_regs 15,532 cells (+1706.1 ps setup, +96.6 ps
+hold), ard_port 132,711 (+482.6, +76.1), ard_arb 37,738 (+516.9, +103.2), ard_rdq 99,591
+(+817.6, +102.1), ard_wrq 120,646 (+940.9, +94.5), ard_refresh 13,755 (+607.7, +75.0),
+ard_sched 123,009 (+159.2, +93.7), ard_timing 53,954 (+789.0, +100.6), ard_cim 85,000
+(+324.9, +97.6), ard_dfi_cmd 4,787 (+1136.7, +101.0), ard_wrpath 69,319 (+975.3, +48.9),
+ard_rdret 134,305 (+691.3, +48.4), ard_errlog 13,092 (+1058.9, +102.7), ard_scrub 21,088
+(+1144.8, +98.9), ard_dfi_seq 9,294 (+1036.6, +101.9), ard_safety 5,721 (+1064.4, +97.0)
+(`doc/units/synthesis.rst`, "make synth"; its area table by unit beside it). Later trees (the
+two-channel top level and the DDR5 channel) have not been synthesized whole. The
 automotive-x8 top level synthesized flat (`ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8
 f3ea78b`, 67 minutes): 455,022 cells, +676.1 ps setup, +48.4 ps hold before placement.
 
@@ -362,18 +387,20 @@ ard_refresh, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim, ard_wrpath
 ard_port, so `make pnr` does not pass for the release yet. The netlist top-level test of the
 release list (`make gls`: the top-level testbench in Verilator around the synthesized
 automotive-x8 netlist with the ASAP7 cell models; Icarus cannot compile the testbench, whose
-reference model is called over DPI-C) has not been run: it found no free sim slot in time for
-the 455,022-cell netlist of `f3ea78b`. `make xcheck` on that netlist (the Icarus start-from-X check of the top level) fails: 30 of
-the 31 control outputs are known after reset, but `o_rlast` of both ports is unknown while
-`o_rvalid` is 0 (the empty R FIFO's head entry, storage without reset), and the run without reset
-finds 31 unknown (`doc/units/synthesis.rst`, "Start from X"). RLAST is now held at 0 without a
-beat; on tree `ca71ea3` the check fails with 10 of 31 control outputs unknown from 75 ns after
-reset (DFI CKE, RESET_n, init_start and command bits, the UE and fatal fault outputs), which
-were known on `f3ea78b`; the cause is not analysed. Its unit step `make xcheck UNIT=ard_safety` passed on
-the routed `ard_safety` netlist (all 12 control outputs known for 2,000 cycles after reset, and the
-run without reset found 5 unknown); the benches of `ard_errlog`, `ard_scrub`, `ard_dfi_seq` and
-`ard_refresh` passed on the units' synthesized netlists (`XCHECK_NETLIST=`, not routed: they have no
-routed netlist yet).
+reference model is called over DPI-C) has no result: its Verilator build of the 455,912-cell
+netlist of `5f905e8` ran over 60 minutes in a sim slot and did not finish. `make xcheck` (the
+Icarus start-from-X check of the top level) passes on tree `c343cfa` (456,082 cells,
+`ARD_TIMEOUT=6600 make xcheck`): all 31 control outputs known for 2,000 cycles after reset,
+31 of 31 unknown in the run without reset. The failure of the trees before it (10 of 31
+outputs unknown from 75 ns after reset on `ca71ea3` and `5f905e8`) was the DFI sequencer's
+initialization list: its step operation, wait flag, argument and wait counter had no reset,
+and the wait counter's load logic combined its unknown old value with its inverse; they are
+now reset (`doc/units/synthesis.rst`, "Start from X"). A start-from-X bench of the arbiter
+(`make xcheck UNIT=ard_arb` on its synthesized netlist) passes. Its unit step `make xcheck
+UNIT=ard_safety` passed on the routed `ard_safety` netlist (all 12 control outputs known for
+2,000 cycles after reset, and the run without reset found 5 unknown); the benches of
+`ard_errlog`, `ard_scrub`, `ard_dfi_seq` and `ard_refresh` passed on the units' synthesized
+netlists (`XCHECK_NETLIST=`, not routed).
 
 ## Known issues
 
@@ -449,27 +476,31 @@ Open defects and failing tests (each listed in `dv/tests/known_issues.txt`):
   one-pin errors.
 
 Not tested or weak:
-- DDR5 data path of one subchannel (`ard_wrpath_wdata_ddr5`, `ard_rdret_cap_ddr5`,
-  `ard_rdret_dec_ddr5`, `doc/units/dpath_ddr5.rst`): built and run in the unit bench
-  `unit.dpath5` only (results on that page); not in a channel module or a top level. Not built
-  for server-ddr5: DDR5 write CRC (and its ALERT_n re-issue), the write buffer with its RMW
-  merge and forwarding, the read retry and the reorder, RMW and scrub actions on the decoded
-  lines, the register field that selects the injected codeword (`i_inject_half`). Diagnostic
-  injection's `addr_match` compares rank, bank group, bank and column only (the DDR5 column
-  command has no row). Synthesized alone at server-ddr5 (positive slack, figures on that page):
-  the write stage and the capture stage; the wrapper with the decoders has not been.
-- Channel module (`ard_channel`, `doc/units/channel.rst`): the back end is one module per
-  channel, and the top level's nets toward the channels are arrays over `NUM_CH`, but only
-  one channel is supported (`NUM_CH` = 1, checked at elaboration). The arbiter takes one
-  queue, write-buffer and maintenance-write interface per channel and routes each line by its
-  subchannel bit (`doc/units/arb.rst`, "Channels (server-ddr5)"), run at two channels only in
-  `unit.arb_ch2`; there a full queue of one subchannel stalls the shared arbiter pipeline for
-  both. Not built for server-ddr5: the server-ddr5 top level and port (the DDR5 address map
-  `ard_port_amap_ddr5` exists, `unit.amap5`, but no port instantiates it and its fields have no
-  APB addresses), the ports' second reorder-buffer write (one per channel), the error log,
-  the DFI sequencer, the supervisor's watchdogs, the counter events and a register window per
-  channel, and the top level's DFI channel interfaces; no top-level test runs more than one
-  channel.
+- server-ddr5, first top-level runs (tree of this README, `dv/run_tests.py --tier full --only
+  top.server_ddr5`): 18 of 19 runs pass (smoke, ddr5_rand_mix, decerr, backpressure, reset,
+  ddr5_dev_fault, ddr5_addr_half, ddr5_swap, regs_ddr5); `ddr5_perf_seq` misses its target
+  (53.79 % of cycles with data over both subchannels, 0.538 each, target >= 90 %; listed),
+  not analysed. Not tested at server-ddr5: ALERT_n, CA parity errors and the recovery at the
+  top level (the test PHY raises no ALERT_n; `unit.cim5_rec` covers the monitor alone), PHY
+  updates, the other perf figures (2:1 with CRC: DDR5 write CRC is not built; random reads;
+  REFsb against REFab: REFsb is not built; idle latency, target 13 cycles), scrub and error-log
+  paths, exclusive access, secure regions. `smoke` seed 2 at server-ddr5 passes while the
+  monitor prints RULE5_RANK violations for REF, ACT and WR (a command to a rank it takes as
+  not populated) and the test does not fail on monitor violations: the monitor's rank view
+  or the test's rank setting is wrong (not analysed), and the DDR5 tests do not check the
+  monitor's fault output. `unit.wrrd5` seeds 1 and 2 (write and read path at server-ddr5) fail
+  (a read-queue entry's first report carries the previous round's retry count; RTL or bench,
+  not analysed; listed), `unit.sched5` seeds 3 and 6 exceed the bench's starvation bound
+  (124 and 145 cycles against 112 with a cap of 48; listed). The DDR5 read data enable exists
+  twice (`ard_channel_ddr5_dfi` in the channel, `ard_rdret_rden_ddr5` used by `unit.wrrd5`).
+  The ports' reorder buffer has one 64 x 512 RAM bank per channel at server-ddr5 (two per
+  port). Diagnostic injection's codeword select at DDR5 is `inject.pin[6]` (no register field
+  of its own). Not synthesized at server-ddr5: the top level, the channel, `ard_wrpath` and
+  `ard_rdret`; `ard_cim` at server-ddr5: 71,444 cells, +193.2 ps setup, +100.6 ps hold
+  (`syn/run_unit.sh ard_cim server_ddr5 af5ca2b` with `ARD_MAKE_ARGS=
+  "ARD_CFG_server_ddr5=ard_ddr5_pkg::CFG_SERVER_DDR5_CTRL"`, `doc/units/cim.rst`).
+- Channel module at two channels (`doc/units/channel.rst`): a full queue of one subchannel
+  stalls the arbiter's shared grant pipeline for both (head-of-line blocking).
 - `ard_port_regs` (top level) is not in `SYNTH_UNITS` and has not been synthesized.
 - Exclusive monitor and secure regions: `excl` (seeds 1 and 2), `sec` and `unit.excl` (seeds 1
   to 4) run in CI on both configurations; the in-flight count of the scrub unit's quiesce drain
@@ -506,19 +537,18 @@ Not tested or weak:
   been synthesized.
 
 - Release sign-off: `make pnr` has laid out 4 of the 16 automotive-x8 units (`ard_timing`,
-  `ard_safety`, `ard_dfi_cmd`, `ard_scrub`; `ard_errlog`'s two attempts were stopped in detailed
-  routing by the shared host's memory); the other 12 have no routed figure, so routing, DRC and post-route
-  slack of the configuration are not demonstrated. On the shared host a unit of about 4,000 cells
-  took 99 minutes, 80 of them in detailed routing; on tree `099f9a2` the layouts of
-  `ard_refresh`, `ard_errlog` and `ard_dfi_seq` were ended by the host's memory (the kernel's
-  out-of-memory killer once, the 3 GB rule otherwise). The synthesized-netlist top-level test
-  (`make gls`) has not been run (written, no free sim slot in time). The start-from-X check of the top level (`make xcheck`
-  with the netlist of `f3ea78b`) failed on `o_rlast` (unknown while `o_rvalid` is 0: the empty
-  R FIFO's head), since held at 0 without a beat; on tree `ca71ea3` (with that, and the
-  arbiter's per-channel interfaces) it fails with 10 of 31 control outputs unknown 75 to 88 ns
-  after reset (DFI CKE, RESET_n, init_start and command bits, `o_fault_ue`, `o_fault_fatal`),
-  cause not analysed (`doc/units/synthesis.rst`, "Start from X"); it passed on `ard_safety`'s
-  routed netlist and on four units' synthesized netlists.
+  `ard_safety`, `ard_dfi_cmd`, `ard_scrub`); the other 12 have no routed figure, so routing, DRC
+  and post-route slack of the configuration are not demonstrated. `ard_errlog` was ended by the
+  kernel's out-of-memory killer in detailed routing again on tree `9c973c3` (245 violations
+  after the router's first optimization iteration) while the shared host ran eight engineers'
+  builds; `ard_dfi_seq` (tree `5f905e8`) reached detailed routing with 0 violations at 10 % and
+  was stopped for the top-level synthesis, then started again (no result in this tree). On the
+  shared host a unit of about 4,000 cells took 99 minutes, 80 of them in detailed routing.
+  The synthesized-netlist top-level test (`make gls`) has no result (its build did not finish
+  in over 60 minutes). `make xcheck` of the top level passes on `c343cfa` ("Measured
+  results"); other counters without reset that are loaded before use (for example the MPR
+  read engine's wait counter) were not examined, and the check covers an idle window only.
+- The release waits: layouts, `make gls`, coverage whole and the server-ddr5 features above.
 - A run-time change of REF_CTRL.temp_2x clamps the refresh interval counters to the shorter
   interval without recomputing the ranks' stagger lead (refresh page, "Mode change at run
   time"); by reasoning, at server-rdimm rank 0's count can then lead the DRAM's by up to two
@@ -588,10 +618,9 @@ Not tested or weak:
   step that writes MR3 with A2 = 1 is not refused.
 - The monitor, the timing engine and the device model take a power-down entry inside tRFC as a
   violation, where the DDR4 standard allows it after tREFPDEN.
-- DDR5 codeword cells: built and unit-tested only; no channel module, read return path or write
-  path of server-ddr5 instantiates them yet, so nothing end to end runs them. The syndrome
-  unit's capture order fault (`o_order_err`) needs the read return path to treat the line as
-  one with a missing read-data valid; that handling is not built.
+- DDR5 codeword cells: they run in the server-ddr5 read return path and write path; whether
+  the syndrome unit's capture order fault (`o_order_err`) reaches the missing-valid handling
+  of the read return path there was not checked.
 - DDR5 line-address layout: 17 row bits (R16..R0) and one rank bit fit the 32 folded bits with
   the subchannel bit and the half index, so devices with R17 (64 Gb x4) cannot be addressed at
   server-ddr5 (the architecture page, "DDR5 line and codewords").
