@@ -491,7 +491,9 @@ Not tested or weak:
   monitor's fault output. `unit.wrrd5` seeds 1 and 2 (write and read path at server-ddr5) fail
   (a read-queue entry's first report carries the previous round's retry count; RTL or bench,
   not analysed; listed), `unit.sched5` seeds 3 and 6 exceed the bench's starvation bound
-  (124 and 145 cycles against 112 with a cap of 48; listed). The DDR5 read data enable exists
+  (124 and 145 cycles against 112 with a cap of 48; listed), and `unit.cim5_rec` seed 2 (full
+  list only) misses its own coverage minimum of blocked dependents with no failed check
+  (listed; it passed before the merge of the DDR5 work). The DDR5 read data enable exists
   twice (`ard_channel_ddr5_dfi` in the channel, `ard_rdret_rden_ddr5` used by `unit.wrrd5`).
   The ports' reorder buffer has one 64 x 512 RAM bank per channel at server-ddr5 (two per
   port). Diagnostic injection's codeword select at DDR5 is `inject.pin[6]` (no register field
