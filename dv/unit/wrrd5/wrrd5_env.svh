@@ -10,7 +10,7 @@
 // requested while they are held (FWD_CREDITS). Commands: one per cycle, RDs at least 8 phases
 // apart and WRs at least 8 phases apart (tCCD of BL16), on the earliest phase or a later one.
 // A line is never read and written at once. The settings change only between rounds, when
-// everything has drained.
+// everything has drained, in the cycle after the last hand-off.
 class wrrd5_env;
   vif_t        vif;
   wrrd5_dfi    dfi;
@@ -58,6 +58,7 @@ class wrrd5_env;
   int unsigned n_faults[NUM_FAULTS];
   bit          subch;
   bit          debug;
+  bit          cfg_due;  // the settings of the new round are applied in the next cycle
 
   function new(vif_t v, int unsigned s);
     vif = v;
@@ -83,6 +84,7 @@ class wrrd5_env;
     last_wr_p = -100;
     subch = 1'(s % 2);
     debug = $test$plusargs("DEBUG");
+    cfg_due = 1'b0;
     foreach (n_faults[i]) n_faults[i] = 0;
   endfunction
 
@@ -524,8 +526,16 @@ class wrrd5_env;
     return 0;
   endfunction
 
+  // A new round's settings are applied at the drive point of the cycle after the drain, never
+  // in the cycle of the last hand-off: retry_max reaches the read return path's retry decision
+  // without a register, so a change before that cycle's clock edge would turn the retire the
+  // scoreboard has checked into a retry.
   task automatic tick();
     @(negedge vif.clk);
+    if (cfg_due) begin
+      configure();
+      cfg_due = 1'b0;
+    end
     drive_cycle();
     #625ps;
     sample_cycle();
@@ -533,6 +543,9 @@ class wrrd5_env;
   endtask
 
   task automatic configure();
+    if (vif.rst_n === 1'b1 && vif.dec_report.valid !== 1'b0) begin
+      env_fail($sformatf("cycle %0d: settings changed in a hand-off cycle", cyc));
+    end
     vif.dfi = '0;
     vif.dfi.tphy_wrlat = 16'(rnd.wrlat);
     vif.dfi.trddata_en = 16'(rnd.trddata_en);
@@ -567,7 +580,7 @@ class wrrd5_env;
       longint start;
       if (i > 0) begin
         rnd = new(i);
-        configure();
+        cfg_due = 1'b1;
         repeat (3) tick();
       end
       $display("tb_wrrd5: %s", rnd.str());
