@@ -215,19 +215,28 @@ the model's decoder (``dpath5_decode``) and the output actions of this page, nev
 RTL; a clean line with nothing queued ahead must reach the reorder buffer in the cycle after its
 last data phase.
 
-Run with ``python3 dv/run_tests.py --build build/u5b --jobs 2 --build-jobs 2 --only
-unit.wrrd5`` on commit ``5c896fa`` with an earlier version of the bench (its RMW rows became
-eligible for their WR on the merge's ``o_rmw_done`` instead of ``o_whole_set``, and its summary
-print showed garbage; the checks were the same): seed 3 passes (363 write bursts, 587 decoded
-lines and 196 forwarded lines checked, 0 errors); seeds 1 and 2 fail with one error each: the
-report of the first attempt of a read-queue entry carries a retry count of 3 (seed 1) and 2
-(seed 2), equal to that round's ``retry_max``, where the model expects 0. The cause (stale
-retry counts of the entry in ``ard_rdret`` or a defect of the bench's entry bookkeeping) is not
-found yet (dv/tests/known_issues.txt). Planted faults, each in a copy of the tree, built and run
-with the bench: the report's syndromes always taken from half 0 in ``ard_rdret_ddr5`` fail seed
-3 with 44 errors (report syndromes); the write path's stored address parity read with the index
-of the current cycle instead of the read cycle's fails seed 3 with 2,223 errors (poisoned bursts
-on the DFI and their decodes).
+Run with ``python3 dv/run_tests.py --build build/u --jobs 1 --build-jobs 2 --tier full
+--only unit.wrrd5`` on commit ``7e7d7e7``: seeds 1, 2 and 3 pass (seed 1: 368 write
+bursts, 592 decoded lines and 182 forwarded lines checked; seed 2: 333, 501 and 162; seed 3:
+363, 587 and 196; 0 errors); ``unit.dpath5`` seeds 1 to 3 pass on the same tree. Planted faults,
+each in a copy of the tree, built and run with the bench: the report's syndromes always taken
+from half 0 in ``ard_rdret_ddr5`` fail seed 3 with 44 errors (report syndromes, on ``5c896fa``);
+the write path's stored address parity read with the index of the current cycle instead of the
+read cycle's fails seed 3 with 2,223 errors (poisoned bursts on the DFI and their decodes, on
+``5c896fa``); the bench's former settings change in the cycle of the last hand-off fails seeds
+1 to 3 with 2 to 4 environment errors each (on ``7e7d7e7``).
+
+Seeds 1 and 2 failed before ``7e7d7e7`` with one error each: the first report of a reused
+read-queue entry carried a retry count of 3 (seed 1) and 2 (seed 2), the new round's
+``retry_max``, where the model expects 0. The cause was the bench, not the retry counts: the
+environment applied the next round's settings in the cycle of a round's last hand-off, after the
+scoreboard had sampled it and before its clock edge. ``retry_max`` reaches the retry decision
+without a register, so an ADDR line at the old limit (seed 1: entry 6, count 2, ``retry_max`` 2
+raised to 3) was retried at that edge (``o_rq_retry``, count 3) while the bench retired the
+entry, and the entry's next read reported the count. ``ard_rdret`` clears both counts of an
+entry at every retire, at DDR4 and DDR5 alike; its retry output and count stayed consistent. The
+bench now applies a round's settings at the drive point of the cycle after the drain and fails
+if a report is valid when they change.
 
 Read data enable: at DDR4 ``ard_dfi_cmd`` drives ``dfi_rddata_en`` and ``dfi_rddata_cs_n``. At
 DDR5 ``ard_rdret_rden_ddr5`` drives them for a subchannel: for every RD/RDA of the final column

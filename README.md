@@ -488,9 +488,7 @@ Not tested or weak:
   monitor prints RULE5_RANK violations for REF, ACT and WR (a command to a rank it takes as
   not populated) and the test does not fail on monitor violations: the monitor's rank view
   or the test's rank setting is wrong (not analysed), and the DDR5 tests do not check the
-  monitor's fault output. `unit.wrrd5` seeds 1 and 2 (write and read path at server-ddr5) fail
-  (a read-queue entry's first report carries the previous round's retry count; RTL or bench,
-  not analysed; listed), `unit.sched5` seeds 3 and 6 exceed the bench's starvation bound
+  monitor's fault output. `unit.sched5` seeds 3 and 6 exceed the bench's starvation bound
   (124 and 145 cycles against 112 with a cap of 48; listed), and `unit.cim5_rec` seed 2 (full
   list only) misses its own coverage minimum of blocked dependents with no failed check
   (listed; it passed before the merge of the DDR5 work). The DDR5 read data enable exists
