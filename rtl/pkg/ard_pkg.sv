@@ -213,7 +213,8 @@ package ard_pkg;
 
   // Checked by every module at elaboration: the configuration is one this design supports.
   function automatic bit cfg_ok(input cfg_t cfg);
-    bit ok;
+    bit   ok;
+    cfg_t ref_cfg;
     ok = 1'b1;
     ok &= (cfg.NUM_PORTS >= 1) && (cfg.NUM_PORTS <= MAX_PORTS);
     ok &= (cfg.AXI_DATA_W == 128) || (cfg.AXI_DATA_W == 256);
@@ -231,50 +232,31 @@ package ard_pkg;
     ok &= (cfg.SEC_REGIONS >= 1) && (cfg.SEC_REGIONS <= MAX_SEC_REGIONS);
     ok &= (cfg.NUM_CH >= 1) && (cfg.NUM_CH <= MAX_CH);
     ok &= (cfg.PROTO == PROTO_DDR4) || (cfg.PROTO == PROTO_DDR5);
-    if (cfg.PROTO == PROTO_DDR4) begin
-      ok &= cfg == with_ch_cfg(
-          with_port_cfg(
-              make_cfg(
-                  cfg.NUM_PORTS,
-                  cfg.AXI_DATA_W,
-                  cfg.NUM_DQ,
-                  cfg.DEV_W,
-                  cfg.NUM_RANKS,
-                  cfg.RDQ_DEPTH,
-                  cfg.WRQ_DEPTH,
-                  cfg.MAX_RD_TXN,
-                  cfg.MAX_WR_TXN,
-                  cfg.ROB_SLOTS
-              ),
-              cfg.EXCL_ENTRIES,
-              cfg.SEC_REGIONS
-          ),
-          cfg.NUM_CH
-      );
-    end else begin
+    // The configuration that make_cfg, with_port_cfg (and with_ddr5_cfg at DDR5) and
+    // with_ch_cfg make from the primary fields; make_cfg takes the line's bytes at DDR5 (the
+    // DDR5 form then sets the pins of one subchannel).
+    ref_cfg = with_port_cfg(
+        make_cfg(
+            cfg.NUM_PORTS,
+            cfg.AXI_DATA_W,
+            (cfg.PROTO == PROTO_DDR5) ? cfg.LINE_BYTES : cfg.NUM_DQ,
+            cfg.DEV_W,
+            cfg.NUM_RANKS,
+            cfg.RDQ_DEPTH,
+            cfg.WRQ_DEPTH,
+            cfg.MAX_RD_TXN,
+            cfg.MAX_WR_TXN,
+            cfg.ROB_SLOTS
+        ),
+        cfg.EXCL_ENTRIES,
+        cfg.SEC_REGIONS
+    );
+    if (cfg.PROTO == PROTO_DDR5) begin
       // DDR5: x4 devices, one or two ranks (one rank bit of the global bank index)
       ok &= (cfg.DEV_W == 4) && (cfg.NUM_RANKS <= 2) && (cfg.LINE_BYTES == 64);
-      ok &= cfg == with_ch_cfg(
-          with_ddr5_cfg(
-              with_port_cfg(
-                  make_cfg(
-                      cfg.NUM_PORTS,
-                      cfg.AXI_DATA_W,
-                      cfg.LINE_BYTES,
-                      cfg.DEV_W,
-                      cfg.NUM_RANKS,
-                      cfg.RDQ_DEPTH,
-                      cfg.WRQ_DEPTH,
-                      cfg.MAX_RD_TXN,
-                      cfg.MAX_WR_TXN,
-                      cfg.ROB_SLOTS
-                  ),
-                  cfg.EXCL_ENTRIES,
-                  cfg.SEC_REGIONS)
-          ),
-          cfg.NUM_CH
-      );
+      ref_cfg = with_ddr5_cfg(ref_cfg);
     end
+    ok &= cfg == with_ch_cfg(ref_cfg, cfg.NUM_CH);
     return ok;
   endfunction
 
