@@ -291,7 +291,15 @@ on the 8-core host while a synthesis, a layout and a top-level synthesis shared 
 test, elab and formal passed; 228 of 229 test runs passed and `perf_starve` failed as listed;
 lint 254 CPU s (201 s wall), test 8,682 (2,197), elab 165 (161), formal 145 (140); in all
 9,246 CPU s and 2,399 s (40 minutes) of wall time on the shared host, 77 minutes on 2 cores by
-CPU time; the runner's estimate on 8 idle cores 17.8 minutes (the longest build and its test).
+CPU time; the runner's estimate on 8 idle cores 17.8 minutes (the longest build and its test). The clean-clone `bash .ci/run` of tree `3f82d73` (server-ddr5 added: its lint, elab, top-level
+build and 10 CI runs, and the unit benches `unit.sched5`, `unit.cim5_rec`, `unit.chan5`,
+`unit.wrrd5`; empty HOME, `JOBS=8`, on the 8-core host with one other engineer's unit runs):
+lint, elab, formal and test passed; 244 of 247 test runs passed, and `perf_starve`,
+`ddr5_perf_seq` and `unit.wrrd5` seed 1 failed as listed then (the last was a bench fault,
+fixed since, `doc/units/rdret.rst`); lint 412 CPU s, test 11,607 (builds 7,039: server-ddr5
+1,656, server-rdimm 1,492), elab 359, formal 138; in all 12,516 CPU s and 2,618 s (44 minutes)
+of wall time, 104 minutes on 2 cores by CPU time (within the 120-minute limit, with little
+margin); the runner's estimate on 8 idle cores 24.0 minutes.
 
 ## Measured results
 
@@ -428,7 +436,8 @@ Targets missed:
   host, 4,545 s of wall time), and the clean-clone `.ci/run` of `8251320`, with six DDR5 unit
   benches more, 9,246 CPU s and 40 minutes of wall time on the shared 8-core host (77 minutes
   on 2 cores by CPU time). The longest steps are the server-rdimm build (1,732 CPU s, of
-  it 223 in Verilator's own step) and its simulations.
+  it 223 in Verilator's own step) and its simulations. With server-ddr5 (tree `3f82d73`) the run takes 12,516 CPU s
+  (104 minutes on 2 cores by CPU time), 44 minutes of wall time on the shared 8-core host.
 - Coverage and mutants are not in CI: a coverage build of one top-level configuration takes
   about 25 minutes of Verilator alone; coverage measured on the automotive-x8 tests only (lines
   93.1 %, branches 91.3 %, `make coverage` on an earlier tree; server-rdimm and unit tests not
