@@ -506,7 +506,7 @@ top.automotive_x8.smoke.s1``, then ``--no-build --only <test>`` one test at a ti
 scheduler sent an RDA whose auto-precharge started 3 nCK inside the write recovery of a WR to
 its bank (tWR 29 > tWTR_L 14 + tRTP 12), a timing-engine defect (README, known issues).
 ``refresh_fgr`` seed 3 ended at the runner's wall-clock limit without output (not analysed).
-Not run: the unit bench ``unit.cim`` (its build did not finish within the working session on
+Not run: the unit bench ``unit.cim`` (its build did not finish in the time given to the run on
 a host with a load of about 30: 10 of its 69 objects compiled in two and a half hours), at
 automotive-x8 ``alert_crc_retry`` and ``ca_err`` seed 2 (started, not finished when this was
 written), ``unit.ddr4_model`` (the device model's self-check, after the model's changes), every server-rdimm test (no server-rdimm build
@@ -813,7 +813,7 @@ The third fault is not caught: in the bench's sections every re-issued REF or MR
 several history entries into the replay (the walk takes a cycle per entry), so later than tRP
 even with the shorter wait. A directed case (a REF or MRW with ALERT_n low in the same cycle
 and an otherwise empty history, so that the re-issue is the replay's first request) would
-catch it; it was written but not run in this working session, so it is not in the bench.
+catch it; it was written but not run, so it is not in the bench.
 
 Synthesis (``ARD_MAKE_ARGS="ARD_CFG_server_ddr5=ard_ddr5_pkg::CFG_SERVER_DDR5_CTRL"
 syn/run_unit.sh ard_cim server_ddr5 af5ca2b``: the override gives the unit the ``cfg_t`` of
@@ -837,8 +837,11 @@ build/t --jobs 2 --build-jobs 2 --only cim``, then ``--no-build`` with ``--only 
 ``alert_crc_retry``, ``alert_faults``, ``alert_fatal``, ``failsafe_alert_tmo``,
 ``failsafe_alert_limit`` and ``ca_err`` seeds 1 to 3 at the configurations that list them).
 Not run after the change: the same DDR4 tests (the machine's three simulation slots were
-taken for the rest of the working session; the DDR4 builds took 44 and 60 minutes there), so
-that the DDR4 logs are not compared yet; ``make lint`` passes on both DDR4 configurations.
+taken until the change was merged; the DDR4 builds took 44 and 60 minutes there), so
+that the DDR4 logs are not compared yet; ``make lint`` passes on both DDR4 configurations. On
+the merged tree the CI tier of both DDR4 configurations passed (``dv/run_tests.py --tier ci
+--only top.server_rdimm`` and ``--only top.automotive_x8``: 89 and 88 runs passed, perf_starve
+failed as listed), the monitor tests among them; their logs were not compared line by line.
 
 Verification
 ============
