@@ -291,9 +291,10 @@ on the 8-core host while a synthesis, a layout and a top-level synthesis shared 
 test, elab and formal passed; 228 of 229 test runs passed and `perf_starve` failed as listed;
 lint 254 CPU s (201 s wall), test 8,682 (2,197), elab 165 (161), formal 145 (140); in all
 9,246 CPU s and 2,399 s (40 minutes) of wall time on the shared host, 77 minutes on 2 cores by
-CPU time; the runner's estimate on 8 idle cores 17.8 minutes (the longest build and its test). The clean-clone `bash .ci/run` of tree `3f82d73` (server-ddr5 added: its lint, elab, top-level
+CPU time; the runner's estimate on 8 idle cores 17.8 minutes (the longest build and its test).
+The clean-clone `bash .ci/run` of tree `3f82d73` (server-ddr5 added: its lint, elab, top-level
 build and 10 CI runs, and the unit benches `unit.sched5`, `unit.cim5_rec`, `unit.chan5`,
-`unit.wrrd5`; empty HOME, `JOBS=8`, on the 8-core host with one other engineer's unit runs):
+`unit.wrrd5`; empty HOME, `JOBS=8`, on the 8-core host while other unit runs shared it):
 lint, elab, formal and test passed; 244 of 247 test runs passed, and `perf_starve`,
 `ddr5_perf_seq` and `unit.wrrd5` seed 1 failed as listed then (the last was a bench fault,
 fixed since, `doc/units/rdret.rst`); lint 412 CPU s, test 11,607 (builds 7,039: server-ddr5
