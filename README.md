@@ -550,7 +550,7 @@ Not tested or weak:
   `ard_safety`, `ard_dfi_cmd`, `ard_scrub`); the other 12 have no routed figure, so routing, DRC
   and post-route slack of the configuration are not demonstrated. `ard_errlog` was ended by the
   kernel's out-of-memory killer in detailed routing again on tree `9c973c3` (245 violations
-  after the router's first optimization iteration) while the shared host ran eight engineers'
+  after the router's first optimization iteration) while the shared host ran eight other
   builds; `ard_dfi_seq` (tree `5f905e8`) reached detailed routing with 0 violations at 10 % and
   was stopped for the top-level synthesis, then started again (no result in this tree). On the
   shared host a unit of about 4,000 cells took 99 minutes, 80 of them in detailed routing.
