@@ -489,8 +489,10 @@ Not tested or weak:
 - server-ddr5, first top-level runs (tree of this README, `dv/run_tests.py --tier full --only
   top.server_ddr5`): 18 of 19 runs pass (smoke, ddr5_rand_mix, decerr, backpressure, reset,
   ddr5_dev_fault, ddr5_addr_half, ddr5_swap, regs_ddr5); `ddr5_perf_seq` misses its target
-  (53.79 % of cycles with data over both subchannels, 0.538 each, target >= 90 %; listed),
-  not analysed. Not tested at server-ddr5: ALERT_n, CA parity errors and the recovery at the
+  (53.79 % of cycles with data over both subchannels, 0.538 each, target >= 90 %; listed):
+  the device model counts about one ACT and one PRE per 8.8 RDs, so the four ports' streams
+  meet in the same banks on different rows (the DDR5 default map hashes no bank bits, the
+  DDR4 default does); not confirmed, no attempt at the figure yet. Not tested at server-ddr5: ALERT_n, CA parity errors and the recovery at the
   top level (the test PHY raises no ALERT_n; `unit.cim5_rec` covers the monitor alone), PHY
   updates, the other perf figures (2:1 with CRC: DDR5 write CRC is not built; random reads;
   REFsb against REFab: REFsb is not built; idle latency, target 13 cycles), scrub and error-log
