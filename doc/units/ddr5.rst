@@ -113,8 +113,8 @@ subchannel in bit 31 of that controller line address, ``CH_SEL_BIT`` (``doc/unit
 "Channels (server-ddr5)"); ``ddr5_subch_of`` of ``ard_ddr5_pkg`` reads bit 30 of the fold
 layout.
 
-Not built: the APB addresses of these fields in the register map (``ard_regs_map_pkg``,
-``doc/registers.rst``).
+The fields' registers start at ``REG_D5_AMAP_BASE`` (``doc/registers.rst``, "server-ddr5
+registers"); the DDR5 timing registers at ``REG_D5_TIM_BASE``.
 
 Verification: ``unit.amap5`` (``dv/unit/amap5``, seeds 1 to 4, and 5 to 8 in the full list)
 drives the map with ``ddr5_amap_default`` and compares every output (line address, byte parity,
@@ -137,8 +137,8 @@ The C++ transaction model implements the default layout (``Ddr5Map``, DPI
 programmable line-index bit XOR the hash parity, and the other line-index bits, with that bit
 taken out, give column, bank group, bank, rank and row in this order. With the reset values
 both give the same line address; the model does not follow the map's per-bit selectors, so a
-test that programs other selectors must program the model to match (no top-level test of
-server-ddr5 exists yet).
+test that programs other selectors must program the model to match (the server-ddr5
+top-level tests run the reset map; ``doc/testplan.rst``, "server-ddr5 top level").
 
 Verification
 ------------
