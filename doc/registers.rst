@@ -534,8 +534,10 @@ Scheduler (sched)
    * - 0x348
      - SCHED_RETIRE
      - RW
-     - 0x00000010
-     - [11:0] cycles after a write's data left before the entry retires
+     - 0x00600010
+     - [11:0] cycles after a write's data left before the entry retires, [27:16] early
+       preparation age (cycles): a request that has waited this long has its bank prepared for
+       it ahead of the starvation cap (``doc/units/sched.rst``, "Starvation bound")
 
 QoS and bandwidth credits (qos)
 ===============================

@@ -247,6 +247,8 @@
 #define ARD_REG_SCHED_RETIRE            0x348u
 #define ARD_SCHED_RETIRE_DLY_MASK       0x00000FFFu
 #define ARD_SCHED_RETIRE_DLY_SHIFT      0u
+#define ARD_SCHED_RETIRE_PREP_MASK      0x0FFF0000u
+#define ARD_SCHED_RETIRE_PREP_SHIFT     16u
 
 /* QoS */
 #define ARD_REG_QOS_CTRL                0x380u

@@ -172,7 +172,7 @@ class ard_reg_model;
       4'd0, 4'd1, (ard_tb_cfg_pkg::TB_CFG.RDQ_DEPTH >= 16) ? 4'd2 : 4'd1, 4'd2, 2'd0, 2'd2, 12'd128
     };
     add_reg("SCHED_CTRL", 12'h344, v, 32'h0fff_3fff, 32'hffff_ffff, ACC_RW);
-    add_reg("SCHED_RETIRE", 12'h348, 32'd16, 32'hfff, 32'hffff_ffff, ACC_RW);
+    add_reg("SCHED_RETIRE", 12'h348, 32'h0060_0010, 32'h0fff_0fff, 32'hffff_ffff, ACC_RW);
     add_field("wr_hi_wm", "SCHED_WM", 0, 7);
     add_field("wr_lo_wm", "SCHED_WM", 8, 7);
     add_field("rd_min_batch", "SCHED_WM", 16, 7);

@@ -101,6 +101,7 @@ package ard_csr_pkg;
     logic [3:0]  rsv_rmw;        // read-queue entries reserved for RMW reads (at least 1)
     logic [3:0]  rsv_scrub;      // read-queue entries reserved for scrub reads (at least 1)
     logic [11:0] wr_retire_dly;  // cycles after a write's data left before it retires
+    logic [11:0] starve_prep;    // wait at which a request's bank is prepared ahead of the cap
   } sched_cfg_t;
 
   // QoS and bandwidth credits per port.
@@ -321,6 +322,7 @@ package ard_csr_pkg;
     c.sched.rd_min_batch  = 7'(cfg.RDQ_DEPTH);
     c.sched.wr_min_batch  = 7'(cfg.WRQ_DEPTH / 2);
     c.sched.starve_cap    = 12'd128;
+    c.sched.starve_prep   = 12'd96;
     c.sched.page_policy   = PAGE_ADAPTIVE;
     c.sched.page_hist_thr = 4'd2;
     c.sched.rsv_rmw       = (cfg.RDQ_DEPTH >= 16) ? 4'd2 : 4'd1;

@@ -433,7 +433,10 @@ package ard_regs_map_pkg;
           v[23:20] = c.sched.rsv_rmw;
           v[27:24] = c.sched.rsv_scrub;
         end
-        REG_SCHED_RETIRE:   v[11:0] = c.sched.wr_retire_dly;
+        REG_SCHED_RETIRE: begin
+          v[11:0]  = c.sched.wr_retire_dly;
+          v[27:16] = c.sched.starve_prep;
+        end
         REG_QOS_CTRL: begin
           v[15:0]  = c.qos.port_prio;
           v[23:16] = c.qos.aging_step;
@@ -576,7 +579,10 @@ package ard_regs_map_pkg;
           c.sched.rsv_rmw       = v[23:20];
           c.sched.rsv_scrub     = v[27:24];
         end
-        REG_SCHED_RETIRE:   c.sched.wr_retire_dly = v[11:0];
+        REG_SCHED_RETIRE: begin
+          c.sched.wr_retire_dly = v[11:0];
+          c.sched.starve_prep   = v[27:16];
+        end
         REG_QOS_CTRL: begin
           c.qos.port_prio  = v[15:0];
           c.qos.aging_step = v[23:16];
