@@ -236,8 +236,9 @@ xcheck:
 	fi; \
 	test -s "$$netlist" || { echo "xcheck: no netlist $$netlist"; exit 1; }; \
 	echo "xcheck: netlist $$netlist"; \
-	iverilog -g2012 -o $(XCHECK_DIR)/$(XCHECK_TB).vvp -s $(XCHECK_TB) $(ASAP7_CELL_MODELS) \
-	  $(RAM_MACRO_MODELS) "$$netlist" dv/xcheck/$(XCHECK_TB).sv > $(XCHECK_DIR)/compile.log 2>&1 || \
+	iverilog -g2012 -I dv/xcheck -o $(XCHECK_DIR)/$(XCHECK_TB).vvp -s $(XCHECK_TB) \
+	  $(ASAP7_CELL_MODELS) $(RAM_MACRO_MODELS) "$$netlist" dv/xcheck/$(XCHECK_TB).sv \
+	  > $(XCHECK_DIR)/compile.log 2>&1 || \
 	  { tail -20 $(XCHECK_DIR)/compile.log; exit 1; }
 	@! grep -i -E 'port .*(expects|bits)|error' $(XCHECK_DIR)/compile.log || \
 	  { echo "xcheck: port width mismatch or error in compile.log"; exit 1; }

@@ -17,7 +17,9 @@ group_path -name in2reg -from [all_inputs] -to $regs
 group_path -name reg2out -from $regs -to [all_outputs]
 group_path -name in2out -from [all_inputs] -to [all_outputs]
 
-puts "ARD cells: [llength [get_cells *]]"
+# Leaf cells (standard cells and macros) at every level: a hierarchical netlist keeps its
+# kept modules as instances, which are not counted.
+puts "ARD cells: [llength [get_cells -hierarchical -filter {is_hierarchical == 0} *]]"
 puts "ARD registers: [llength $regs]"
 report_wns -digits 1
 report_tns -digits 1

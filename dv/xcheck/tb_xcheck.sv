@@ -42,28 +42,29 @@ module tb_xcheck;
   localparam integer CLK_HALF_PS = 1250;  // 400 MHz
   localparam integer ACLK_HALF_PS = 1000;  // 500 MHz
   localparam integer PCLK_HALF_PS = 5000;  // 100 MHz
-  localparam integer RESET_PS = 200_000;  // 20 APB cycles, 80 controller cycles
+  localparam integer RESET_CYCLES = 80;  // 200 ns: 20 APB cycles
   // After the release: the reset synchronizers (two flops) of the slowest domain, with margin
-  localparam integer SETTLE_PS = 50_000;
+  localparam integer SETTLE_CYCLES = 20;  // 50 ns
   localparam integer NUM_CTRL = 31;  // control outputs checked
+  localparam integer NUM_DATA = 1;  // the data outputs, counted together
+  localparam integer XBITS_W = 1024;
 
   // -------------------------------------------------------------------------------------------
   // Clocks and resets
   // -------------------------------------------------------------------------------------------
-  reg           clk;
+  // clk, the reset sequence and the check loop: tb_xcheck_loop.svh
+  `include "tb_xcheck_loop.svh"
+
   reg  [NP-1:0] aclk;
   reg           pclk;
   reg           rst_n;
   reg  [NP-1:0] aresetn;
   reg           presetn;
-  reg           no_reset;
 
   initial begin
-    clk  = 1'b0;
     pclk = 1'b0;
     aclk = {NP{1'b0}};
   end
-  always #(CLK_HALF_PS) clk = ~clk;
   always #(PCLK_HALF_PS) pclk = ~pclk;
   // The port clocks run at the same rate with a phase offset between them
   always #(ACLK_HALF_PS) aclk[0] = ~aclk[0];
@@ -303,179 +304,106 @@ module tb_xcheck;
   end
 
   // -------------------------------------------------------------------------------------------
-  // Control outputs: one entry each, its unknown-bit count and the time of its first X
+  // Hooks of the shared reset sequence and check loop (tb_xcheck_loop.svh): every reset at once,
+  // control outputs one entry each (its unknown bits and the time of its first X), data outputs
+  // counted together
   // -------------------------------------------------------------------------------------------
-  function integer xbits(input [1023:0] value, input integer width);
-    integer i;
+  task automatic set_resets(input reg level);
     begin
-      xbits = 0;
-      for (i = 0; i < width; i = i + 1) begin
-        if (value[i] === 1'bx || value[i] === 1'bz) xbits = xbits + 1;
-      end
-    end
-  endfunction
-
-  reg     [8*24-1:0] ctrl_name    [0:NUM_CTRL-1];
-  integer            ctrl_xbits   [0:NUM_CTRL-1];
-  integer            ctrl_first_x [0:NUM_CTRL-1];  // -1: never X in the window
-
-  task automatic sample_ctrl;
-    integer k;
-    integer n [0:NUM_CTRL-1];
-    begin
-      n[0]  = xbits(awready, NP);
-      n[1]  = xbits(wready, NP);
-      n[2]  = xbits(bvalid, NP);
-      n[3]  = xbits(arready, NP);
-      n[4]  = xbits(rvalid, NP);
-      n[5]  = xbits(rlast, NP);
-      n[6]  = xbits(pready, 1);
-      n[7]  = xbits(dfi_act_n, PH);
-      n[8]  = xbits(dfi_ras_n, PH);
-      n[9]  = xbits(dfi_cas_n, PH);
-      n[10] = xbits(dfi_we_n, PH);
-      n[11] = xbits(dfi_cs_n, PH * RANKS);
-      n[12] = xbits(dfi_cke, PH * RANKS);
-      n[13] = xbits(dfi_odt, PH * RANKS);
-      n[14] = xbits(dfi_reset_n, PH);
-      n[15] = xbits(dfi_wrdata_en, PH);
-      n[16] = xbits(dfi_wrdata_cs_n, PH * RANKS);
-      n[17] = xbits(dfi_rddata_en, PH);
-      n[18] = xbits(dfi_rddata_cs_n, PH * RANKS);
-      n[19] = xbits(dfi_init_start, 1);
-      n[20] = xbits(dfi_ctrlupd_req, 1);
-      n[21] = xbits(dfi_phyupd_ack, 1);
-      n[22] = xbits(dfi_lp_ctrl_req, 1);
-      n[23] = xbits(dfi_lp_data_req, 1);
-      n[24] = xbits(dfi_lp_wakeup, 4);
-      n[25] = xbits(dfi_dram_clk_disable, 1);
-      n[26] = xbits(quiesce_ack, 1);
-      n[27] = xbits(irq, 1);
-      n[28] = xbits(fault_ce, 1);
-      n[29] = xbits(fault_ue, 1);
-      n[30] = xbits(fault_fatal, 1);
-      for (k = 0; k < NUM_CTRL; k = k + 1) begin
-        if (n[k] > ctrl_xbits[k]) ctrl_xbits[k] = n[k];
-        if (n[k] != 0 && ctrl_first_x[k] < 0) ctrl_first_x[k] = $time;
-      end
+      rst_n   = level;
+      aresetn = {NP{level}};
+      presetn = level;
     end
   endtask
 
-  initial begin
-    ctrl_name[0]  = "o_awready";
-    ctrl_name[1]  = "o_wready";
-    ctrl_name[2]  = "o_bvalid";
-    ctrl_name[3]  = "o_arready";
-    ctrl_name[4]  = "o_rvalid";
-    ctrl_name[5]  = "o_rlast";
-    ctrl_name[6]  = "o_pready";
-    ctrl_name[7]  = "o_dfi_act_n";
-    ctrl_name[8]  = "o_dfi_ras_n";
-    ctrl_name[9]  = "o_dfi_cas_n";
-    ctrl_name[10] = "o_dfi_we_n";
-    ctrl_name[11] = "o_dfi_cs_n";
-    ctrl_name[12] = "o_dfi_cke";
-    ctrl_name[13] = "o_dfi_odt";
-    ctrl_name[14] = "o_dfi_reset_n";
-    ctrl_name[15] = "o_dfi_wrdata_en";
-    ctrl_name[16] = "o_dfi_wrdata_cs_n";
-    ctrl_name[17] = "o_dfi_rddata_en";
-    ctrl_name[18] = "o_dfi_rddata_cs_n";
-    ctrl_name[19] = "o_dfi_init_start";
-    ctrl_name[20] = "o_dfi_ctrlupd_req";
-    ctrl_name[21] = "o_dfi_phyupd_ack";
-    ctrl_name[22] = "o_dfi_lp_ctrl_req";
-    ctrl_name[23] = "o_dfi_lp_data_req";
-    ctrl_name[24] = "o_dfi_lp_wakeup";
-    ctrl_name[25] = "o_dfi_dram_clk_disable";
-    ctrl_name[26] = "o_quiesce_ack";
-    ctrl_name[27] = "o_irq";
-    ctrl_name[28] = "o_fault_ce";
-    ctrl_name[29] = "o_fault_ue";
-    ctrl_name[30] = "o_fault_fatal";
-  end
-
-  // Data outputs: largest number of unknown bits in the window (printed, not checked)
-  integer data_xbits;
-
-  task automatic sample_data;
-    integer n;
+  task automatic bench_setup;
     begin
-      n = xbits(dfi_address, PH * DFI_A_W) + xbits(dfi_bank, PH * BA_W) + xbits(dfi_bg, PH * BG_W) +
-          xbits(dfi_parity_in, PH) + xbits(dfi_wrdata, DFI_DATA_W) + xbits(bid, NP * ID_W) +
-          xbits(bresp, NP * RESP_W) + xbits(rid, NP * ID_W) + xbits(rdata, NP * DATA_W) +
-          xbits(rdata_par, NP * STRB_W) + xbits(rresp, NP * RESP_W) + xbits(prdata, PDATA_W) +
-          xbits(pslverr, 1);
-      if (n > data_xbits) data_xbits = n;
+      ctrl_name[0] = "o_awready";
+      ctrl_name[1] = "o_wready";
+      ctrl_name[2] = "o_bvalid";
+      ctrl_name[3] = "o_arready";
+      ctrl_name[4] = "o_rvalid";
+      ctrl_name[5] = "o_rlast";
+      ctrl_name[6] = "o_pready";
+      ctrl_name[7] = "o_dfi_act_n";
+      ctrl_name[8] = "o_dfi_ras_n";
+      ctrl_name[9] = "o_dfi_cas_n";
+      ctrl_name[10] = "o_dfi_we_n";
+      ctrl_name[11] = "o_dfi_cs_n";
+      ctrl_name[12] = "o_dfi_cke";
+      ctrl_name[13] = "o_dfi_odt";
+      ctrl_name[14] = "o_dfi_reset_n";
+      ctrl_name[15] = "o_dfi_wrdata_en";
+      ctrl_name[16] = "o_dfi_wrdata_cs_n";
+      ctrl_name[17] = "o_dfi_rddata_en";
+      ctrl_name[18] = "o_dfi_rddata_cs_n";
+      ctrl_name[19] = "o_dfi_init_start";
+      ctrl_name[20] = "o_dfi_ctrlupd_req";
+      ctrl_name[21] = "o_dfi_phyupd_ack";
+      ctrl_name[22] = "o_dfi_lp_ctrl_req";
+      ctrl_name[23] = "o_dfi_lp_data_req";
+      ctrl_name[24] = "o_dfi_lp_wakeup";
+      ctrl_name[25] = "o_dfi_dram_clk_disable";
+      ctrl_name[26] = "o_quiesce_ack";
+      ctrl_name[27] = "o_irq";
+      ctrl_name[28] = "o_fault_ce";
+      ctrl_name[29] = "o_fault_ue";
+      ctrl_name[30] = "o_fault_fatal";
+      data_name[0] = "data outputs";
     end
   endtask
 
-  // -------------------------------------------------------------------------------------------
-  // Sequence and verdict
-  // -------------------------------------------------------------------------------------------
-  integer cycles;
-  integer checked;
-  integer failures;
-  integer k;
-  time    release_t;
+  task automatic bench_sample;
+    begin
+      note_ctrl(0, xbits(awready, NP));
+      note_ctrl(1, xbits(wready, NP));
+      note_ctrl(2, xbits(bvalid, NP));
+      note_ctrl(3, xbits(arready, NP));
+      note_ctrl(4, xbits(rvalid, NP));
+      note_ctrl(5, xbits(rlast, NP));
+      note_ctrl(6, xbits(pready, 1));
+      note_ctrl(7, xbits(dfi_act_n, PH));
+      note_ctrl(8, xbits(dfi_ras_n, PH));
+      note_ctrl(9, xbits(dfi_cas_n, PH));
+      note_ctrl(10, xbits(dfi_we_n, PH));
+      note_ctrl(11, xbits(dfi_cs_n, PH * RANKS));
+      note_ctrl(12, xbits(dfi_cke, PH * RANKS));
+      note_ctrl(13, xbits(dfi_odt, PH * RANKS));
+      note_ctrl(14, xbits(dfi_reset_n, PH));
+      note_ctrl(15, xbits(dfi_wrdata_en, PH));
+      note_ctrl(16, xbits(dfi_wrdata_cs_n, PH * RANKS));
+      note_ctrl(17, xbits(dfi_rddata_en, PH));
+      note_ctrl(18, xbits(dfi_rddata_cs_n, PH * RANKS));
+      note_ctrl(19, xbits(dfi_init_start, 1));
+      note_ctrl(20, xbits(dfi_ctrlupd_req, 1));
+      note_ctrl(21, xbits(dfi_phyupd_ack, 1));
+      note_ctrl(22, xbits(dfi_lp_ctrl_req, 1));
+      note_ctrl(23, xbits(dfi_lp_data_req, 1));
+      note_ctrl(24, xbits(dfi_lp_wakeup, 4));
+      note_ctrl(25, xbits(dfi_dram_clk_disable, 1));
+      note_ctrl(26, xbits(quiesce_ack, 1));
+      note_ctrl(27, xbits(irq, 1));
+      note_ctrl(28, xbits(fault_ce, 1));
+      note_ctrl(29, xbits(fault_ue, 1));
+      note_ctrl(30, xbits(fault_fatal, 1));
+      note_data(0, xbits(dfi_address, PH * DFI_A_W) + xbits(dfi_bank, PH * BA_W) + xbits(
+                dfi_bg, PH * BG_W) + xbits(dfi_parity_in, PH) + xbits(dfi_wrdata, DFI_DATA_W
+                ) + xbits(bid, NP * ID_W) + xbits(bresp, NP * RESP_W) + xbits(rid, NP * ID_W
+                ) + xbits(rdata, NP * DATA_W) + xbits(rdata_par, NP * STRB_W) + xbits(
+                rresp, NP * RESP_W) + xbits(prdata, PDATA_W) + xbits(pslverr, 1));
+    end
+  endtask
 
-  initial begin
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2000;
-    no_reset = $test$plusargs("XCHECK_NO_RESET");
-    for (k = 0; k < NUM_CTRL; k = k + 1) begin
-      ctrl_xbits[k]   = 0;
-      ctrl_first_x[k] = -1;
+  task automatic bench_cycle(input integer n);
+    begin
     end
-    data_xbits = 0;
-    checked    = 0;
-    if (no_reset) begin
-      rst_n   = 1'b1;
-      aresetn = {NP{1'b1}};
-      presetn = 1'b1;
-      $display("XCHECK control run: no reset is applied");
-    end else begin
-      rst_n   = 1'b0;
-      aresetn = {NP{1'b0}};
-      presetn = 1'b0;
+  endtask
+
+  task automatic bench_report;
+    begin
+      $display("XCHECK o_dfi_init_start=%b o_dfi_reset_n=%b o_dfi_cke=%b at the end",
+               dfi_init_start, dfi_reset_n, dfi_cke);
     end
-    #(RESET_PS);
-    rst_n     = 1'b1;
-    aresetn   = {NP{1'b1}};
-    presetn   = 1'b1;
-    release_t = $time;
-    $display("XCHECK resets released at %0t ps", release_t);
-    #(SETTLE_PS);
-    @(negedge clk);
-    $display("XCHECK checking %0d controller cycles from %0t ps", cycles, $time);
-    repeat (cycles) begin
-      sample_ctrl;
-      sample_data;
-      checked = checked + 1;
-      @(negedge clk);
-    end
-    failures = 0;
-    for (k = 0; k < NUM_CTRL; k = k + 1) begin
-      if (ctrl_first_x[k] >= 0) begin
-        failures = failures + 1;
-        $display("XCHECK %0s: X on %0d bit(s), first at %0t ps", ctrl_name[k], ctrl_xbits[k],
-                 ctrl_first_x[k]);
-      end else begin
-        $display("XCHECK %0s: known", ctrl_name[k]);
-      end
-    end
-    $display("XCHECK data outputs: at most %0d unknown bit(s) at one sample (not checked)",
-             data_xbits);
-    $display("XCHECK o_dfi_init_start=%b o_dfi_reset_n=%b o_dfi_cke=%b at the end", dfi_init_start,
-             dfi_reset_n, dfi_cke);
-    if (checked != cycles) begin
-      $display("TEST FAILED: %0d of %0d cycles checked", checked, cycles);
-    end else if (failures != 0) begin
-      $display("TEST FAILED: %0d of %0d control outputs unknown after reset", failures, NUM_CTRL);
-    end else begin
-      $display("TEST PASSED: %0d control outputs known for %0d cycles after reset", NUM_CTRL,
-               cycles);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -36,14 +36,14 @@ module tb_xcheck_ard_arb;
   localparam integer CLK_HALF_PS = 1250;  // 400 MHz
   localparam integer RESET_CYCLES = 16;
   localparam integer NUM_CTRL = 19;
+  localparam integer NUM_DATA = 1;
+  localparam integer XBITS_W = LINE_W;
+  localparam integer SETTLE_CYCLES = 0;
 
-  reg clk;
   reg rst_n;
-  reg no_reset;
   reg dx;  // value of the data inputs: X (default) or 0 (+XCHECK_DATA_ZERO)
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  `include "tb_xcheck_loop.svh"
 
   // Control outputs
   wire [         NP-1:0] rd_ready;
@@ -190,120 +190,77 @@ module tb_xcheck_ard_arb;
     .o_fwd_event             (fwd_event)
   );
 
-  function integer xbits(input [LINE_W-1:0] value, input integer width);
-    integer i;
+  // -------------------------------------------------------------------------------------------
+  // Hooks of the shared reset sequence and check loop (tb_xcheck_loop.svh)
+  // -------------------------------------------------------------------------------------------
+  task automatic set_resets(input reg level);
     begin
-      xbits = 0;
-      for (i = 0; i < width; i = i + 1) begin
-        if (value[i] === 1'bx || value[i] === 1'bz) xbits = xbits + 1;
-      end
-    end
-  endfunction
-
-  reg     [8*26-1:0] ctrl_name    [0:NUM_CTRL-1];
-  integer            ctrl_first_x [0:NUM_CTRL-1];  // -1: never X in the window
-  integer            data_xbits;
-
-  task automatic sample;
-    integer k;
-    integer n;
-    reg [NUM_CTRL-1:0] ctrl;
-    begin
-      ctrl = {
-        fwd_event,
-        fwd_valid,
-        wb_op_valid,
-        |(wq_fwd_pending ^ wq_fwd_pending),
-        |(wq_hold ^ wq_hold),
-        wq_merge_valid,
-        wq_ins_supersede_valid,
-        wq_ins_valid,
-        rq_ins_valid,
-        wr_snoop_valid,
-        wr_done,
-        mw_drop,
-        mw_ready,
-        excl_fail,
-        excl_pass,
-        ^excl_resp_valid,
-        ^wr_ready,
-        rd_ready[1],
-        rd_ready[0]
-      };
-      for (k = 0; k < NUM_CTRL; k = k + 1) begin
-        if (xbits(ctrl[k], 1) != 0 && ctrl_first_x[k] < 0) ctrl_first_x[k] = $time;
-      end
-      n = xbits(rq_ins_addr, LA_W) + xbits(wq_ins_addr, LA_W) + xbits(wb_op_data, LINE_W) +
-          xbits(wb_op_mask, LINE_BYTES) + xbits(wq_ins_rd_wait, RQD) + xbits(wq_ins_wr_wait, WQD) +
-          xbits(fwd_idx, IDX_W) + xbits(wb_op_idx, IDX_W) + xbits(excl_resp_ok, 1);
-      if (n > data_xbits) data_xbits = n;
+      rst_n = level;
     end
   endtask
 
-  integer cycles;
-  integer checked;
-  integer failures;
-  integer k;
+  task automatic bench_setup;
+    begin
+      ctrl_name[0] = "o_rd_ready[0]";
+      ctrl_name[1] = "o_rd_ready[1]";
+      ctrl_name[2] = "o_wr_ready";
+      ctrl_name[3] = "o_excl_resp_valid";
+      ctrl_name[4] = "o_excl_pass";
+      ctrl_name[5] = "o_excl_fail";
+      ctrl_name[6] = "o_mw_ready";
+      ctrl_name[7] = "o_mw_drop";
+      ctrl_name[8] = "o_wr_done";
+      ctrl_name[9] = "o_wr_snoop_valid";
+      ctrl_name[10] = "o_rq_ins_valid";
+      ctrl_name[11] = "o_wq_ins_valid";
+      ctrl_name[12] = "o_wq_ins_supersede_valid";
+      ctrl_name[13] = "o_wq_merge_valid";
+      ctrl_name[14] = "o_wq_hold";
+      ctrl_name[15] = "o_wq_fwd_pending";
+      ctrl_name[16] = "o_wb_op_valid";
+      ctrl_name[17] = "o_fwd_valid";
+      ctrl_name[18] = "o_fwd_event";
+      data_name[0] = "data fields";
+      dx = $test$plusargs("XCHECK_DATA_ZERO") ? 1'b0 : 1'bx;
+    end
+  endtask
 
-  initial begin
-    // Outputs combined into one entry are X if any of them is (XOR, or a vector XORed with
-    // itself: X in any bit gives X).
-    ctrl_name[0]  = "o_rd_ready[0]";
-    ctrl_name[1]  = "o_rd_ready[1]";
-    ctrl_name[2]  = "o_wr_ready";
-    ctrl_name[3]  = "o_excl_resp_valid";
-    ctrl_name[4]  = "o_excl_pass";
-    ctrl_name[5]  = "o_excl_fail";
-    ctrl_name[6]  = "o_mw_ready";
-    ctrl_name[7]  = "o_mw_drop";
-    ctrl_name[8]  = "o_wr_done";
-    ctrl_name[9]  = "o_wr_snoop_valid";
-    ctrl_name[10] = "o_rq_ins_valid";
-    ctrl_name[11] = "o_wq_ins_valid";
-    ctrl_name[12] = "o_wq_ins_supersede_valid";
-    ctrl_name[13] = "o_wq_merge_valid";
-    ctrl_name[14] = "o_wq_hold";
-    ctrl_name[15] = "o_wq_fwd_pending";
-    ctrl_name[16] = "o_wb_op_valid";
-    ctrl_name[17] = "o_fwd_valid";
-    ctrl_name[18] = "o_fwd_event";
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2000;
-    no_reset = $test$plusargs("XCHECK_NO_RESET");
-    dx       = $test$plusargs("XCHECK_DATA_ZERO") ? 1'b0 : 1'bx;
-    for (k = 0; k < NUM_CTRL; k = k + 1) ctrl_first_x[k] = -1;
-    data_xbits = 0;
-    checked    = 0;
-    rst_n      = no_reset ? 1'b1 : 1'b0;
-    if (no_reset) $display("XCHECK control run: no reset is applied");
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n = 1'b1;
-    $display("XCHECK reset released at %0t ps", $time);
-    @(negedge clk);
-    repeat (cycles) begin
-      sample;
-      checked = checked + 1;
-      @(negedge clk);
+  task automatic bench_sample;
+    begin
+      note_ctrl(0, xbits(rd_ready[0], 1));
+      note_ctrl(1, xbits(rd_ready[1], 1));
+      note_ctrl(2, xbits(wr_ready, NP));
+      note_ctrl(3, xbits(excl_resp_valid, NP));
+      note_ctrl(4, xbits(excl_pass, 1));
+      note_ctrl(5, xbits(excl_fail, 1));
+      note_ctrl(6, xbits(mw_ready, 1));
+      note_ctrl(7, xbits(mw_drop, 1));
+      note_ctrl(8, xbits(wr_done, 1));
+      note_ctrl(9, xbits(wr_snoop_valid, 1));
+      note_ctrl(10, xbits(rq_ins_valid, 1));
+      note_ctrl(11, xbits(wq_ins_valid, 1));
+      note_ctrl(12, xbits(wq_ins_supersede_valid, 1));
+      note_ctrl(13, xbits(wq_merge_valid, 1));
+      note_ctrl(14, xbits(wq_hold, WQD));
+      note_ctrl(15, xbits(wq_fwd_pending, WQD));
+      note_ctrl(16, xbits(wb_op_valid, 1));
+      note_ctrl(17, xbits(fwd_valid, 1));
+      note_ctrl(18, xbits(fwd_event, 1));
+      note_data(0, xbits(rq_ins_addr, LA_W) + xbits(wq_ins_addr, LA_W) + xbits(wb_op_data, LINE_W
+                ) + xbits(wb_op_mask, LINE_BYTES) + xbits(wq_ins_rd_wait, RQD) + xbits(
+                wq_ins_wr_wait, WQD) + xbits(fwd_idx, IDX_W) + xbits(wb_op_idx, IDX_W) + xbits(
+                excl_resp_ok, 1));
     end
-    failures = 0;
-    for (k = 0; k < NUM_CTRL; k = k + 1) begin
-      if (ctrl_first_x[k] >= 0) begin
-        failures = failures + 1;
-        $display("XCHECK %0s: X, first at %0t ps", ctrl_name[k], ctrl_first_x[k]);
-      end else begin
-        $display("XCHECK %0s: known", ctrl_name[k]);
-      end
+  endtask
+
+  task automatic bench_cycle(input integer n);
+    begin
     end
-    $display("XCHECK data fields: at most %0d unknown bit(s) at one sample (not checked)",
-             data_xbits);
-    if (checked != cycles) begin
-      $display("TEST FAILED: %0d of %0d cycles checked", checked, cycles);
-    end else if (failures != 0) begin
-      $display("TEST FAILED: %0d of %0d control outputs unknown after reset", failures, NUM_CTRL);
-    end else begin
-      $display("TEST PASSED: %0d control outputs known for %0d cycles after reset", NUM_CTRL,
-               cycles);
+  endtask
+
+  task automatic bench_report;
+    begin
     end
-    $finish;
-  end
+  endtask
 
 endmodule

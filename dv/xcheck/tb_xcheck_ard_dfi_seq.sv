@@ -36,13 +36,12 @@ module tb_xcheck_ard_dfi_seq;
   localparam integer RESET_CYCLES = 16;
   localparam integer NUM_CTRL = 13;
   localparam integer NUM_DATA = 3;
+  localparam integer XBITS_W = 1024;
+  localparam integer SETTLE_CYCLES = 0;
 
-  reg clk;
   reg rst_n;
-  reg no_reset;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  `include "tb_xcheck_loop.svh"
 
   // Outputs
   wire [REG_DATA_W-1:0] reg_rdata;
@@ -139,117 +138,67 @@ module tb_xcheck_ard_dfi_seq;
     .o_irq_init_done    (irq_init_done)
   );
 
-  function integer xbits(input [1023:0] value, input integer width);
-    integer i;
+  // -------------------------------------------------------------------------------------------
+  // Hooks of the shared reset sequence and check loop (tb_xcheck_loop.svh)
+  // -------------------------------------------------------------------------------------------
+  task automatic set_resets(input reg level);
     begin
-      xbits = 0;
-      for (i = 0; i < width; i = i + 1) begin
-        if (value[i] === 1'bx || value[i] === 1'bz) xbits = xbits + 1;
-      end
-    end
-  endfunction
-
-  reg     [8*20-1:0] ctrl_name    [0:NUM_CTRL-1];
-  integer            ctrl_first_x [0:NUM_CTRL-1];  // -1: never X in the window
-  reg     [8*20-1:0] data_name    [0:NUM_DATA-1];
-  integer            data_xbits   [0:NUM_DATA-1];  // most unknown bits at one sample
-
-  task automatic note_data(input integer idx, input integer n);
-    begin
-      if (n > data_xbits[idx]) data_xbits[idx] = n;
+      rst_n = level;
     end
   endtask
 
-  task automatic sample;
-    integer k;
-    reg [NUM_CTRL-1:0] ctrl;
+  task automatic bench_setup;
     begin
-      ctrl = {
-        irq_init_done,
-        init_done,
-        halt,
-        cke[0],
-        reset_n,
-        mpr_rd_window,
-        refresh_hold,
-        mpr_rd_valid,
-        mnt_urgent,
-        mnt_valid,
-        dfi_ctrlupd_req,
-        dfi_phyupd_ack,
-        dfi_init_start
-      };
-      for (k = 0; k < NUM_CTRL; k = k + 1) begin
-        if (xbits(ctrl[k], 1) != 0 && ctrl_first_x[k] < 0) ctrl_first_x[k] = $time;
-      end
+      ctrl_name[0] = "o_dfi_init_start";
+      ctrl_name[1] = "o_dfi_phyupd_ack";
+      ctrl_name[2] = "o_dfi_ctrlupd_req";
+      ctrl_name[3] = "o_mnt_valid";
+      ctrl_name[4] = "o_mnt_urgent";
+      ctrl_name[5] = "o_mpr_rd_valid";
+      ctrl_name[6] = "o_refresh_hold";
+      ctrl_name[7] = "o_mpr_rd_window";
+      ctrl_name[8] = "o_reset_n";
+      ctrl_name[9] = "o_cke[0]";
+      ctrl_name[10] = "o_halt";
+      ctrl_name[11] = "o_init_done";
+      ctrl_name[12] = "o_irq_init_done";
+      data_name[0] = "o_reg_rdata";
+      data_name[1] = "o_mnt_cmd";
+      data_name[2] = "o_mpr_rd_cmd";
+    end
+  endtask
+
+  task automatic bench_sample;
+    begin
+      note_ctrl(0, xbits(dfi_init_start, 1));
+      note_ctrl(1, xbits(dfi_phyupd_ack, 1));
+      note_ctrl(2, xbits(dfi_ctrlupd_req, 1));
+      note_ctrl(3, xbits(mnt_valid, 1));
+      note_ctrl(4, xbits(mnt_urgent, 1));
+      note_ctrl(5, xbits(mpr_rd_valid, 1));
+      note_ctrl(6, xbits(refresh_hold, 1));
+      note_ctrl(7, xbits(mpr_rd_window, 1));
+      note_ctrl(8, xbits(reset_n, 1));
+      note_ctrl(9, xbits(cke[0], 1));
+      note_ctrl(10, xbits(halt, 1));
+      note_ctrl(11, xbits(init_done, 1));
+      note_ctrl(12, xbits(irq_init_done, 1));
       note_data(0, xbits(reg_rdata, REG_DATA_W));
       note_data(1, xbits(mnt_cmd, ROW_CMD_W));
       note_data(2, xbits(mpr_rd_cmd, COL_CMD_W));
     end
   endtask
 
-  integer cycles;
-  integer checked;
-  integer failures;
-  integer k;
+  task automatic bench_cycle(input integer n);
+    begin
+    end
+  endtask
 
-  initial begin
-    ctrl_name[0]  = "o_dfi_init_start";
-    ctrl_name[1]  = "o_dfi_phyupd_ack";
-    ctrl_name[2]  = "o_dfi_ctrlupd_req";
-    ctrl_name[3]  = "o_mnt_valid";
-    ctrl_name[4]  = "o_mnt_urgent";
-    ctrl_name[5]  = "o_mpr_rd_valid";
-    ctrl_name[6]  = "o_refresh_hold";
-    ctrl_name[7]  = "o_mpr_rd_window";
-    ctrl_name[8]  = "o_reset_n";
-    ctrl_name[9]  = "o_cke[0]";
-    ctrl_name[10] = "o_halt";
-    ctrl_name[11] = "o_init_done";
-    ctrl_name[12] = "o_irq_init_done";
-    data_name[0]  = "o_reg_rdata";
-    data_name[1]  = "o_mnt_cmd";
-    data_name[2]  = "o_mpr_rd_cmd";
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2000;
-    no_reset = $test$plusargs("XCHECK_NO_RESET");
-    for (k = 0; k < NUM_CTRL; k = k + 1) ctrl_first_x[k] = -1;
-    for (k = 0; k < NUM_DATA; k = k + 1) data_xbits[k] = 0;
-    checked = 0;
-    rst_n   = no_reset ? 1'b1 : 1'b0;
-    if (no_reset) $display("XCHECK control run: no reset is applied");
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n = 1'b1;
-    $display("XCHECK reset released at %0t ps", $time);
-    @(negedge clk);
-    repeat (cycles) begin
-      sample;
-      checked = checked + 1;
-      @(negedge clk);
+  task automatic bench_report;
+    begin
+      $display("XCHECK o_dfi_init_start=%b o_reset_n=%b o_cke=%b o_init_done=%b at the end",
+               dfi_init_start, reset_n, cke, init_done);
     end
-    failures = 0;
-    for (k = 0; k < NUM_CTRL; k = k + 1) begin
-      if (ctrl_first_x[k] >= 0) begin
-        failures = failures + 1;
-        $display("XCHECK %0s: X, first at %0t ps", ctrl_name[k], ctrl_first_x[k]);
-      end else begin
-        $display("XCHECK %0s: known", ctrl_name[k]);
-      end
-    end
-    for (k = 0; k < NUM_DATA; k = k + 1) begin
-      $display("XCHECK %0s: at most %0d unknown bit(s) at one sample (not checked)", data_name[k],
-               data_xbits[k]);
-    end
-    $display("XCHECK o_dfi_init_start=%b o_reset_n=%b o_cke=%b o_init_done=%b at the end",
-             dfi_init_start, reset_n, cke, init_done);
-    if (checked != cycles) begin
-      $display("TEST FAILED: %0d of %0d cycles checked", checked, cycles);
-    end else if (failures != 0) begin
-      $display("TEST FAILED: %0d of %0d control outputs unknown after reset", failures, NUM_CTRL);
-    end else begin
-      $display("TEST PASSED: %0d control outputs known for %0d cycles after reset", NUM_CTRL,
-               cycles);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -23,7 +23,7 @@
 module tb_xcheck_ard_refresh;
 
   // Port widths of ard_refresh at automotive-x8 (flattened structures of the netlist)
-  localparam integer REF_CFG_W = 210;  // ref_cfg_t
+  localparam integer REF_CFG_W = 232;  // ref_cfg_t
   localparam integer TIM_CFG_W = 514;  // tim_cfg_t
   localparam integer ROW_CMD_W = 31;  // row_cmd_t
   localparam integer TIM_W = 16;  // a timing value (o_rfc)
@@ -39,14 +39,13 @@ module tb_xcheck_ard_refresh;
   localparam integer READY_CYCLES = 32;
   localparam integer NUM_CTRL = 11;
   localparam integer NUM_DATA = 4;
+  localparam integer XBITS_W = 1024;
+  localparam integer SETTLE_CYCLES = 0;
 
-  reg clk;
   reg rst_n;
-  reg no_reset;
   reg dram_ready;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  `include "tb_xcheck_loop.svh"
 
   // Outputs
   wire                  port_gate;
@@ -129,119 +128,70 @@ module tb_xcheck_ard_refresh;
     .o_reg_rdata           (reg_rdata)
   );
 
-  function integer xbits(input [1023:0] value, input integer width);
-    integer i;
-    begin
-      xbits = 0;
-      for (i = 0; i < width; i = i + 1) begin
-        if (value[i] === 1'bx || value[i] === 1'bz) xbits = xbits + 1;
-      end
-    end
-  endfunction
+  integer mnt_count;  // maintenance requests acknowledged in the window
 
-  reg     [8*24-1:0] ctrl_name    [0:NUM_CTRL-1];
-  integer            ctrl_first_x [0:NUM_CTRL-1];  // -1: never X in the window
-  reg     [8*24-1:0] data_name    [0:NUM_DATA-1];
-  integer            data_xbits   [0:NUM_DATA-1];  // most unknown bits at one sample
-  integer            mnt_count;  // maintenance requests acknowledged in the window
-
-  task automatic note_data(input integer idx, input integer n);
+  // -------------------------------------------------------------------------------------------
+  // Hooks of the shared reset sequence and check loop (tb_xcheck_loop.svh)
+  // -------------------------------------------------------------------------------------------
+  task automatic set_resets(input reg level);
     begin
-      if (n > data_xbits[idx]) data_xbits[idx] = n;
+      rst_n = level;
     end
   endtask
 
-  task automatic sample;
-    integer k;
-    reg [NUM_CTRL-1:0] ctrl;
+  task automatic bench_setup;
     begin
-      ctrl = {
-        fault_tmo_quiesce,
-        fault_tmo_lp,
-        quiesce_ack,
-        dfi_dram_clk_disable,
-        dfi_lp_data_req,
-        dfi_lp_ctrl_req,
-        rank_block[0],
-        cke[0],
-        mnt_urgent,
-        mnt_valid,
-        port_gate
-      };
-      for (k = 0; k < NUM_CTRL; k = k + 1) begin
-        if (xbits(ctrl[k], 1) != 0 && ctrl_first_x[k] < 0) ctrl_first_x[k] = $time;
-      end
-      if (mnt_valid === 1'b1 && mnt_ack === 1'b1) mnt_count = mnt_count + 1;
+      ctrl_name[0] = "o_port_gate";
+      ctrl_name[1] = "o_mnt_valid";
+      ctrl_name[2] = "o_mnt_urgent";
+      ctrl_name[3] = "o_cke[0]";
+      ctrl_name[4] = "o_rank_block[0]";
+      ctrl_name[5] = "o_dfi_lp_ctrl_req";
+      ctrl_name[6] = "o_dfi_lp_data_req";
+      ctrl_name[7] = "o_dfi_dram_clk_disable";
+      ctrl_name[8] = "o_quiesce_ack";
+      ctrl_name[9] = "o_fault_tmo_lp";
+      ctrl_name[10] = "o_fault_tmo_quiesce";
+      data_name[0] = "o_reg_rdata";
+      data_name[1] = "o_mnt_cmd";
+      data_name[2] = "o_rfc";
+      data_name[3] = "o_dfi_lp_wakeup";
+      mnt_count  = 0;
+      dram_ready = 1'b0;
+    end
+  endtask
+
+  task automatic bench_sample;
+    begin
+      note_ctrl(0, xbits(port_gate, 1));
+      note_ctrl(1, xbits(mnt_valid, 1));
+      note_ctrl(2, xbits(mnt_urgent, 1));
+      note_ctrl(3, xbits(cke[0], 1));
+      note_ctrl(4, xbits(rank_block[0], 1));
+      note_ctrl(5, xbits(dfi_lp_ctrl_req, 1));
+      note_ctrl(6, xbits(dfi_lp_data_req, 1));
+      note_ctrl(7, xbits(dfi_dram_clk_disable, 1));
+      note_ctrl(8, xbits(quiesce_ack, 1));
+      note_ctrl(9, xbits(fault_tmo_lp, 1));
+      note_ctrl(10, xbits(fault_tmo_quiesce, 1));
       note_data(0, xbits(reg_rdata, REG_DATA_W));
       note_data(1, xbits(mnt_cmd, ROW_CMD_W));
       note_data(2, xbits(rfc, TIM_W));
       note_data(3, xbits(dfi_lp_wakeup, 4));
+      if (mnt_valid === 1'b1 && mnt_ack === 1'b1) mnt_count = mnt_count + 1;
     end
   endtask
 
-  integer cycles;
-  integer checked;
-  integer failures;
-  integer k;
+  task automatic bench_cycle(input integer n);
+    begin
+      if (n == READY_CYCLES) dram_ready = 1'b1;
+    end
+  endtask
 
-  initial begin
-    ctrl_name[0]  = "o_port_gate";
-    ctrl_name[1]  = "o_mnt_valid";
-    ctrl_name[2]  = "o_mnt_urgent";
-    ctrl_name[3]  = "o_cke[0]";
-    ctrl_name[4]  = "o_rank_block[0]";
-    ctrl_name[5]  = "o_dfi_lp_ctrl_req";
-    ctrl_name[6]  = "o_dfi_lp_data_req";
-    ctrl_name[7]  = "o_dfi_dram_clk_disable";
-    ctrl_name[8]  = "o_quiesce_ack";
-    ctrl_name[9]  = "o_fault_tmo_lp";
-    ctrl_name[10] = "o_fault_tmo_quiesce";
-    data_name[0]  = "o_reg_rdata";
-    data_name[1]  = "o_mnt_cmd";
-    data_name[2]  = "o_rfc";
-    data_name[3]  = "o_dfi_lp_wakeup";
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2000;
-    no_reset = $test$plusargs("XCHECK_NO_RESET");
-    for (k = 0; k < NUM_CTRL; k = k + 1) ctrl_first_x[k] = -1;
-    for (k = 0; k < NUM_DATA; k = k + 1) data_xbits[k] = 0;
-    checked    = 0;
-    mnt_count  = 0;
-    dram_ready = 1'b0;
-    rst_n      = no_reset ? 1'b1 : 1'b0;
-    if (no_reset) $display("XCHECK control run: no reset is applied");
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n = 1'b1;
-    $display("XCHECK reset released at %0t ps", $time);
-    @(negedge clk);
-    repeat (cycles) begin
-      sample;
-      checked = checked + 1;
-      if (checked == READY_CYCLES) dram_ready = 1'b1;
-      @(negedge clk);
+  task automatic bench_report;
+    begin
+      $display("XCHECK %0d maintenance request(s) acknowledged in the window", mnt_count);
     end
-    failures = 0;
-    for (k = 0; k < NUM_CTRL; k = k + 1) begin
-      if (ctrl_first_x[k] >= 0) begin
-        failures = failures + 1;
-        $display("XCHECK %0s: X, first at %0t ps", ctrl_name[k], ctrl_first_x[k]);
-      end else begin
-        $display("XCHECK %0s: known", ctrl_name[k]);
-      end
-    end
-    for (k = 0; k < NUM_DATA; k = k + 1) begin
-      $display("XCHECK %0s: at most %0d unknown bit(s) at one sample (not checked)", data_name[k],
-               data_xbits[k]);
-    end
-    $display("XCHECK %0d maintenance request(s) acknowledged in the window", mnt_count);
-    if (checked != cycles) begin
-      $display("TEST FAILED: %0d of %0d cycles checked", checked, cycles);
-    end else if (failures != 0) begin
-      $display("TEST FAILED: %0d of %0d control outputs unknown after reset", failures, NUM_CTRL);
-    end else begin
-      $display("TEST PASSED: %0d control outputs known for %0d cycles after reset", NUM_CTRL,
-               cycles);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -25,13 +25,13 @@ module tb_xcheck_ard_safety;
   localparam integer CLK_HALF_PS = 1250;  // 400 MHz
   localparam integer RESET_CYCLES = 16;
   localparam integer NUM_CTRL = 12;
+  localparam integer NUM_DATA = 1;
+  localparam integer XBITS_W = REG_DATA_W;
+  localparam integer SETTLE_CYCLES = 0;
 
-  reg clk;
   reg rst_n;
-  reg no_reset;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  `include "tb_xcheck_loop.svh"
 
   // Outputs
   wire [REG_DATA_W-1:0] reg_rdata;
@@ -97,99 +97,59 @@ module tb_xcheck_ard_safety;
     .o_halt             (halt)
   );
 
-  function integer xbits(input [63:0] value, input integer width);
-    integer i;
+  // -------------------------------------------------------------------------------------------
+  // Hooks of the shared reset sequence and check loop (tb_xcheck_loop.svh)
+  // -------------------------------------------------------------------------------------------
+  task automatic set_resets(input reg level);
     begin
-      xbits = 0;
-      for (i = 0; i < width; i = i + 1) begin
-        if (value[i] === 1'bx || value[i] === 1'bz) xbits = xbits + 1;
-      end
-    end
-  endfunction
-
-  reg     [8*16-1:0] ctrl_name    [0:NUM_CTRL-1];
-  integer            ctrl_first_x [0:NUM_CTRL-1];  // -1: never X in the window
-  integer            data_xbits;
-
-  task automatic sample;
-    integer k;
-    reg [NUM_CTRL-1:0] ctrl;
-    begin
-      ctrl = {
-        port_tick,
-        halt,
-        irq_fault,
-        fault_fatal,
-        fault_ue,
-        fault_ce,
-        wdog_progress,
-        wdog_refresh,
-        wdog_port,
-        tmo_phyupd,
-        tmo_ctrlupd,
-        tmo_init
-      };
-      for (k = 0; k < NUM_CTRL; k = k + 1) begin
-        if (xbits(ctrl[k], 1) != 0 && ctrl_first_x[k] < 0) ctrl_first_x[k] = $time;
-      end
-      if (xbits(reg_rdata, REG_DATA_W) > data_xbits) data_xbits = xbits(reg_rdata, REG_DATA_W);
+      rst_n = level;
     end
   endtask
 
-  integer cycles;
-  integer checked;
-  integer failures;
-  integer k;
+  task automatic bench_setup;
+    begin
+      ctrl_name[0] = "o_tmo_init";
+      ctrl_name[1] = "o_tmo_ctrlupd";
+      ctrl_name[2] = "o_tmo_phyupd";
+      ctrl_name[3] = "o_wdog_port";
+      ctrl_name[4] = "o_wdog_refresh";
+      ctrl_name[5] = "o_wdog_progress";
+      ctrl_name[6] = "o_fault_ce";
+      ctrl_name[7] = "o_fault_ue";
+      ctrl_name[8] = "o_fault_fatal";
+      ctrl_name[9] = "o_irq_fault";
+      ctrl_name[10] = "o_halt";
+      ctrl_name[11] = "o_port_tick";
+      data_name[0] = "o_reg_rdata";
+    end
+  endtask
 
-  initial begin
-    ctrl_name[0]  = "o_tmo_init";
-    ctrl_name[1]  = "o_tmo_ctrlupd";
-    ctrl_name[2]  = "o_tmo_phyupd";
-    ctrl_name[3]  = "o_wdog_port";
-    ctrl_name[4]  = "o_wdog_refresh";
-    ctrl_name[5]  = "o_wdog_progress";
-    ctrl_name[6]  = "o_fault_ce";
-    ctrl_name[7]  = "o_fault_ue";
-    ctrl_name[8]  = "o_fault_fatal";
-    ctrl_name[9]  = "o_irq_fault";
-    ctrl_name[10] = "o_halt";
-    ctrl_name[11] = "o_port_tick";
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2000;
-    no_reset = $test$plusargs("XCHECK_NO_RESET");
-    for (k = 0; k < NUM_CTRL; k = k + 1) ctrl_first_x[k] = -1;
-    data_xbits   = 0;
-    checked      = 0;
-    rst_n        = no_reset ? 1'b1 : 1'b0;
-    if (no_reset) $display("XCHECK control run: no reset is applied");
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n = 1'b1;
-    $display("XCHECK reset released at %0t ps", $time);
-    @(negedge clk);
-    repeat (cycles) begin
-      sample;
-      checked = checked + 1;
-      @(negedge clk);
+  task automatic bench_sample;
+    begin
+      note_ctrl(0, xbits(tmo_init, 1));
+      note_ctrl(1, xbits(tmo_ctrlupd, 1));
+      note_ctrl(2, xbits(tmo_phyupd, 1));
+      note_ctrl(3, xbits(wdog_port, 1));
+      note_ctrl(4, xbits(wdog_refresh, 1));
+      note_ctrl(5, xbits(wdog_progress, 1));
+      note_ctrl(6, xbits(fault_ce, 1));
+      note_ctrl(7, xbits(fault_ue, 1));
+      note_ctrl(8, xbits(fault_fatal, 1));
+      note_ctrl(9, xbits(irq_fault, 1));
+      note_ctrl(10, xbits(halt, 1));
+      note_ctrl(11, xbits(port_tick, 1));
+      note_data(0, xbits(reg_rdata, REG_DATA_W));
     end
-    failures = 0;
-    for (k = 0; k < NUM_CTRL; k = k + 1) begin
-      if (ctrl_first_x[k] >= 0) begin
-        failures = failures + 1;
-        $display("XCHECK %0s: X, first at %0t ps", ctrl_name[k], ctrl_first_x[k]);
-      end else begin
-        $display("XCHECK %0s: known", ctrl_name[k]);
-      end
+  endtask
+
+  task automatic bench_cycle(input integer n);
+    begin
     end
-    $display("XCHECK o_reg_rdata: at most %0d unknown bit(s) at one sample (not checked)",
-             data_xbits);
-    if (checked != cycles) begin
-      $display("TEST FAILED: %0d of %0d cycles checked", checked, cycles);
-    end else if (failures != 0) begin
-      $display("TEST FAILED: %0d of %0d control outputs unknown after reset", failures, NUM_CTRL);
-    end else begin
-      $display("TEST PASSED: %0d control outputs known for %0d cycles after reset", NUM_CTRL,
-               cycles);
+  endtask
+
+  task automatic bench_report;
+    begin
     end
-    $finish;
-  end
+  endtask
 
 endmodule

@@ -29,13 +29,12 @@ module tb_xcheck_ard_scrub;
   localparam integer RESET_CYCLES = 16;
   localparam integer NUM_CTRL = 7;
   localparam integer NUM_DATA = 9;
+  localparam integer XBITS_W = 1024;
+  localparam integer SETTLE_CYCLES = 0;
 
-  reg clk;
   reg rst_n;
-  reg no_reset;
 
-  initial clk = 1'b0;
-  always #(CLK_HALF_PS) clk = ~clk;
+  `include "tb_xcheck_loop.svh"
 
   // Outputs
   wire                  busy;
@@ -102,37 +101,45 @@ module tb_xcheck_ard_scrub;
     .o_fault_scrub_ue   (fault_scrub_ue)
   );
 
-  function integer xbits(input [1023:0] value, input integer width);
-    integer i;
+  // -------------------------------------------------------------------------------------------
+  // Hooks of the shared reset sequence and check loop (tb_xcheck_loop.svh)
+  // -------------------------------------------------------------------------------------------
+  task automatic set_resets(input reg level);
     begin
-      xbits = 0;
-      for (i = 0; i < width; i = i + 1) begin
-        if (value[i] === 1'bx || value[i] === 1'bz) xbits = xbits + 1;
-      end
-    end
-  endfunction
-
-  reg     [8*20-1:0] ctrl_name    [0:NUM_CTRL-1];
-  integer            ctrl_first_x [0:NUM_CTRL-1];  // -1: never X in the window
-  reg     [8*20-1:0] data_name    [0:NUM_DATA-1];
-  integer            data_xbits   [0:NUM_DATA-1];  // most unknown bits at one sample
-
-  task automatic note_data(input integer idx, input integer n);
-    begin
-      if (n > data_xbits[idx]) data_xbits[idx] = n;
+      rst_n = level;
     end
   endtask
 
-  task automatic sample;
-    integer k;
-    reg [NUM_CTRL-1:0] ctrl;
+  task automatic bench_setup;
     begin
-      ctrl = {
-        fault_scrub_ue, irq_ecc_init_done, irq_scrub_done, port_hold, mw_valid, rd_valid, busy
-      };
-      for (k = 0; k < NUM_CTRL; k = k + 1) begin
-        if (xbits(ctrl[k], 1) != 0 && ctrl_first_x[k] < 0) ctrl_first_x[k] = $time;
-      end
+      ctrl_name[0] = "o_busy";
+      ctrl_name[1] = "o_rd_valid";
+      ctrl_name[2] = "o_mw_valid";
+      ctrl_name[3] = "o_port_hold";
+      ctrl_name[4] = "o_irq_scrub_done";
+      ctrl_name[5] = "o_irq_ecc_init_done";
+      ctrl_name[6] = "o_fault_scrub_ue";
+      data_name[0] = "o_reg_rdata";
+      data_name[1] = "o_rd_addr";
+      data_name[2] = "o_rd_addr_par";
+      data_name[3] = "o_mw_addr";
+      data_name[4] = "o_mw_addr_par";
+      data_name[5] = "o_mw_data";
+      data_name[6] = "o_mw_par";
+      data_name[7] = "o_mw_poison";
+      data_name[8] = "o_mw_weak";
+    end
+  endtask
+
+  task automatic bench_sample;
+    begin
+      note_ctrl(0, xbits(busy, 1));
+      note_ctrl(1, xbits(rd_valid, 1));
+      note_ctrl(2, xbits(mw_valid, 1));
+      note_ctrl(3, xbits(port_hold, 1));
+      note_ctrl(4, xbits(irq_scrub_done, 1));
+      note_ctrl(5, xbits(irq_ecc_init_done, 1));
+      note_ctrl(6, xbits(fault_scrub_ue, 1));
       note_data(0, xbits(reg_rdata, REG_DATA_W));
       note_data(1, xbits(rd_addr, ADDR_W));
       note_data(2, xbits(rd_addr_par, ADDR_PAR_W));
@@ -145,66 +152,14 @@ module tb_xcheck_ard_scrub;
     end
   endtask
 
-  integer cycles;
-  integer checked;
-  integer failures;
-  integer k;
+  task automatic bench_cycle(input integer n);
+    begin
+    end
+  endtask
 
-  initial begin
-    ctrl_name[0] = "o_busy";
-    ctrl_name[1] = "o_rd_valid";
-    ctrl_name[2] = "o_mw_valid";
-    ctrl_name[3] = "o_port_hold";
-    ctrl_name[4] = "o_irq_scrub_done";
-    ctrl_name[5] = "o_irq_ecc_init_done";
-    ctrl_name[6] = "o_fault_scrub_ue";
-    data_name[0] = "o_reg_rdata";
-    data_name[1] = "o_rd_addr";
-    data_name[2] = "o_rd_addr_par";
-    data_name[3] = "o_mw_addr";
-    data_name[4] = "o_mw_addr_par";
-    data_name[5] = "o_mw_data";
-    data_name[6] = "o_mw_par";
-    data_name[7] = "o_mw_poison";
-    data_name[8] = "o_mw_weak";
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 2000;
-    no_reset = $test$plusargs("XCHECK_NO_RESET");
-    for (k = 0; k < NUM_CTRL; k = k + 1) ctrl_first_x[k] = -1;
-    for (k = 0; k < NUM_DATA; k = k + 1) data_xbits[k] = 0;
-    checked = 0;
-    rst_n   = no_reset ? 1'b1 : 1'b0;
-    if (no_reset) $display("XCHECK control run: no reset is applied");
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n = 1'b1;
-    $display("XCHECK reset released at %0t ps", $time);
-    @(negedge clk);
-    repeat (cycles) begin
-      sample;
-      checked = checked + 1;
-      @(negedge clk);
+  task automatic bench_report;
+    begin
     end
-    failures = 0;
-    for (k = 0; k < NUM_CTRL; k = k + 1) begin
-      if (ctrl_first_x[k] >= 0) begin
-        failures = failures + 1;
-        $display("XCHECK %0s: X, first at %0t ps", ctrl_name[k], ctrl_first_x[k]);
-      end else begin
-        $display("XCHECK %0s: known", ctrl_name[k]);
-      end
-    end
-    for (k = 0; k < NUM_DATA; k = k + 1) begin
-      $display("XCHECK %0s: at most %0d unknown bit(s) at one sample (not checked)", data_name[k],
-               data_xbits[k]);
-    end
-    if (checked != cycles) begin
-      $display("TEST FAILED: %0d of %0d cycles checked", checked, cycles);
-    end else if (failures != 0) begin
-      $display("TEST FAILED: %0d of %0d control outputs unknown after reset", failures, NUM_CTRL);
-    end else begin
-      $display("TEST PASSED: %0d control outputs known for %0d cycles after reset", NUM_CTRL,
-               cycles);
-    end
-    $finish;
-  end
+  endtask
 
 endmodule
