@@ -1172,18 +1172,60 @@ fixed tree (section "Start from X"), so it has no routed figure. It was started 
 10:53 UTC (the same command, resuming from the global route) and was running when this page
 was written.
 
-Not laid out (no figure): ard_errlog, ard_dfi_seq, ard_refresh,
-ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim, ard_wrpath, ard_rdret, ard_port. Layouts
-run one at a time on the shared host, and a unit of 2,000 to 4,000 cells took 29 to 99 minutes,
-so the units were taken smallest first (by the synthesis figures above) and the list ends where the
-time did. ard_refresh at the default 40 % failed pin placement (1,401 pins for a 131.8 um die
-perimeter) and at 30 % was stopped in detailed routing by the host running out of memory (64
-violations left in its second iteration, an earlier run). The flow's synthesis step at
-automotive-x8, tree ``9020b6f``, orders the four units named first differently from the
-server-rdimm figures: ard_refresh 3,592 cells (1,418 port bits), ard_errlog 5,562, ard_dfi_seq
-8,808, ard_scrub 13,096, so ard_refresh (with ``ARD_UTIL=30``) is the next layout to run. ``make
-pnr`` therefore does not pass
-yet: a release needs every unit of ``SYNTH_UNITS`` with status ``ok``.
+2026-12-20, tree ``45af7dc`` (a copy of that commit, read with ``git log -1`` in the layout
+tree), one unit at a time from a queue, ``make pnr UNIT=<unit> ARD_UTIL=<percent>
+PNR_CORES=4``, on the shared host (load 5 to 13 on 8 cores); the queue waits while a synthesis
+runs. Figures from each unit's ``summary.txt`` (columns as in the table above):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - tree, command
+     - synth
+     - cells
+     - area, util
+     - DRC
+     - unrouted
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - status
+   * - ard_refresh
+     - ``45af7dc``, ``make pnr UNIT=ard_refresh ARD_UTIL=30 PNR_CORES=4``
+     - 4,895
+     - 5,073
+     - 662, 32
+     - 0
+     - 0
+     - +714.6
+     - +75.3
+     - +1174.8
+     - +34.4
+     - ok
+
+ard_refresh: started 14:19 UTC, ended 14:48 (the flow's steps 1,653 s; detailed routing 1,283 s
+at a peak of 3.8 GB, six iterations with 1,390, 160, 74, 1, 1 and 0 violations); die 47.6 x
+47.6 um at 30 % (core 2,065 um^2; 1,418 port bits, the unit failed pin placement at 40 % in
+an earlier run). Worst setup path at WC: input to register, ``i_cfg[164]`` -> ``zq_cnt_r[5]``
+(the ZQ interval setting into its counter); at BC: input to output, ``i_cfg[220]`` ->
+``o_reg_rdata[20]`` (the register read multiplexer); worst hold path at both corners:
+``new1_r[4]`` -> ``new2_r[5]`` (a register-to-register shift). ``make xcheck UNIT=ard_refresh
+XCHECK_NETLIST=<its 6_final.v>`` (tree of this page, the benches with the shared loop of
+section "Start from X"): all 11 control outputs known for 2,000 cycles after reset, the run
+without reset 8 of 11 unknown: passed.
+
+Laid out with status ``ok`` so far: ard_timing (without the later checks), ard_safety,
+ard_dfi_cmd, ard_scrub and ard_refresh, each from the tree named in its row. Not laid out (no
+figure): ard_errlog, ard_dfi_seq, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim,
+ard_wrpath, ard_rdret, ard_port (ard_errlog and ard_dfi_seq have the best figures of their
+earlier attempts above). The queue of ``45af7dc`` holds ard_errlog, ard_dfi_seq, ard_regs,
+ard_arb, ard_rdq, ard_wrq, ard_sched and ard_cim in that order, each at the default 40 %;
+ard_wrpath, ard_rdret and ard_port are not in it. Layouts run one at a time on the shared
+host, and a unit of 2,000 to 5,000 cells took 27 to 99 minutes, so the units are taken
+smallest first. ``make pnr`` therefore does not pass yet: a release needs every unit of
+``SYNTH_UNITS`` with status ``ok``.
 
 
 Start from X (make xcheck)
@@ -1456,8 +1498,8 @@ Not yet done
   bank-open tag, wait-counter pause): synthesized only inside ``make synth`` of ``099f9a2``
   (section "make synth"); the tables of ``a2613db`` above are before that change.
 * The synthesis figures above have no wire delay and ideal clocks. Of the automotive-x8 units
-  only ard_timing, ard_safety and ard_dfi_cmd are placed and routed (section "Layout (make
-  pnr)").
+  only ard_timing, ard_safety, ard_dfi_cmd, ard_scrub and ard_refresh are placed and routed
+  (section "Layout (make pnr)").
 * Before the rebuild: ard_sched at server-rdimm, flat, did not finish (tree ``a2613db``,
   stopped after 20 minutes); ``019de52``, ``ARD_MAKE_ARGS=SYNTH_HIERARCHICAL=1
   syn/run_unit.sh ard_sched server_rdimm 019de52``: 257,929 cells, worst setup slack -103.1 ps
