@@ -1250,8 +1250,9 @@ Without ``UNIT``, ``make xcheck``:
   bench ``dv/xcheck/tb_xcheck.sv``; a port width warning or an error in the compile log fails
   the target;
 * runs the bench: all clocks at their stated frequencies, every input at its idle value (no
-  valid, every ready and ALERT_n high, test enable low), every reset low for 200 ns (20 APB,
-  80 controller cycles), then released; from 50 ns after the release, at every falling edge of
+  valid, every ready and ALERT_n high, test enable low), every reset low for 80 controller cycles
+  (200 ns, 20 APB cycles), then released at a falling edge of ``i_clk``; from 20 controller
+  cycles (50 ns) after the release, at every falling edge of
   ``i_clk`` for ``XCHECK_CYCLES`` controller cycles (2,000 by default), each of the 31 control
   outputs must be 0 or 1: the AXI valid, ready and last outputs, PREADY, the DFI command strobes
   (ACT_n, RAS_n, CAS_n, WE_n, CS_n, CKE, ODT, RESET_n), the DFI data enables and chip selects,
@@ -1270,10 +1271,15 @@ With ``UNIT=<module>`` it checks the routed netlist of ``make pnr UNIT=<module>`
 (``build/pnr/<module>/results/asap7/ard_automotive_x8_<module>/base/6_final.v``, clock tree and
 buffers included) with the unit's bench ``dv/xcheck/tb_xcheck_<module>.sv``, the same two runs
 and verdict; a unit without a bench fails. Each unit bench holds ``i_rst_n`` low for 16
-cycles with every input at its idle value, then checks the unit's control outputs at every
-falling clock edge for ``XCHECK_CYCLES`` cycles; the register read data and the fields that are
-meaningful only with a valid (addresses, commands, write data) are counted, not checked. A
-handshake stub answers an X request with an X, so a stub cannot hide an unknown. Benches:
+cycles with every input at its idle value, releases it at a falling clock edge, then checks the
+unit's control outputs at every falling clock edge for ``XCHECK_CYCLES`` cycles; the register
+read data and the fields that are meaningful only with a valid (addresses, commands, write
+data) are counted, not checked. A handshake stub answers an X request with an X, so a stub
+cannot hide an unknown. The top-level bench and the unit benches share one reset sequence,
+check loop and verdict, ``dv/xcheck/tb_xcheck_loop.svh`` (included after the bench's
+parameters; each bench gives its resets, its entries' names, its samples and its stubs as
+tasks), so every bench reports in the same lines: per control entry "known" or the number of
+unknown bits and the time of its first X, per data entry the most unknown bits at one sample. Benches:
 
 * ard_safety: every input 0; its twelve one-bit outputs (port tick, timeout and watchdog
   events, the three fault outputs, the fault interrupt, halt).

@@ -16,7 +16,7 @@ module tb_xcheck_ard_safety;
   // Port widths of ard_safety at automotive-x8 (flattened structures of the netlist)
   localparam integer TIM_W = 514;  // tim_cfg_t
   localparam integer DFI_W = 88;  // dfi_cfg_t
-  localparam integer SRC_W = 26;  // fault_src_t
+  localparam integer SRC_W = 28;  // fault_src_t
   localparam integer ROW_CMD_W = 31;  // row_cmd_t
   localparam integer NP = 2;  // AXI ports
   localparam integer ID_W = 16;
