@@ -263,6 +263,10 @@ xcheck:
 # GLS_OPT: C++ optimization of the build. The netlist gives about 1 kB of C++ per cell (several
 # hundred MB at automotive-x8), which the compiler takes about 3 times longer to build at -O1
 # than at -O0, while the two tests run only some thousand controller cycles.
+# -fno-inline: Verilator's module inlining, deciding for each cell instance, counts the
+# instances of the cell's module each time, which is quadratic in the count of a cell type
+# (tens of thousands of flops and AO21 cells at automotive-x8): the build of 2026-12-20 sat
+# there for over ten minutes, an earlier one for over an hour. The cells stay modules.
 GLS_OPT     ?= -O0
 GLS_DIR      = $(BUILD)/gls
 GLS_NETLIST ?= $(XCHECK_SYN)/results/asap7/ard_automotive_x8/base/1_2_yosys.v
@@ -276,8 +280,8 @@ gls:
 	@grep -v -E '^rtl/top/ard_ddrc_(server_rdimm|automotive_x8)\.sv' dv/tb/files.f \
 	  > $(GLS_DIR)/tb_files.f
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique -CFLAGS "$(GLS_OPT) -std=c++17" \
-	  --Mdir $(GLS_DIR)/obj \
+	  --x-assign unique --x-initial unique -fno-inline \
+	  -CFLAGS "$(GLS_OPT) -std=c++17" --Mdir $(GLS_DIR)/obj \
 	  --top-module tb_top -o tb_top -j $(GLS_JOBS) -Idv \
 	  +define+ARD_CFG_AUTOMOTIVE_X8 +define+ARD_GLS -f rtl/ard_rtl.f $(ASAP7_CELL_MODELS) \
 	  "$(GLS_NETLIST)" -f $(GLS_DIR)/tb_files.f > $(GLS_DIR)/build.log 2>&1 || \

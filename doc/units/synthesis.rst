@@ -336,103 +336,352 @@ automotive-x8 unit at a time, with ``make pnr UNIT=<module>`` (section "Layout (
 Area by unit
 ============
 
-Where the cells of the two shipped configurations go, from synthesis products that exist (no
-run was made for this table). *regs (top)*: the registers of the flat automotive-x8 top level
-of tree ``5f905e8`` (``ARD_TIMEOUT=7200 syn/run_unit.sh top automotive_x8`` on an export of
-that tree's ``rtl/``: 455,912 cells, 64,592 registers), counted by the instance path of each
-flop in ``1_2_yosys.v``, which keeps the hierarchy in flop names; the combinational cells of a
-flat netlist are named by ABC without a hierarchy, so the cell count per unit comes from the
-unit's own synthesis (*cells, unit run*, with its tree and the run it came from). server-rdimm:
-``make synth`` on ``9c973c3`` (above). The
-port is instantiated twice at automotive-x8 (the register count is of both ports) and four
-times at server-rdimm (the cell count is of one). *n/r*: no figure of this configuration.
+Where the cells of the two shipped configurations go, from synthesis reports that exist: no
+figure below is estimated.
+
+automotive-x8, the whole top level, hierarchical, ``rtl/`` of ``a797038`` (the working tree
+at that commit), 2026-12-20, in a synthesis window (Yosys 50.7 minutes, 1,941 CPU s, 1.5 GB
+peak; most of it in ABC)::
+
+    ARD_SNAPSHOT=. ARD_MAKE_ARGS=SYNTH_HIERARCHICAL=1 ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8
+
+The flow keeps every module of more than 1,000 NAND2 equivalents (the platform's
+``SYNTH_MINIMUM_KEEP_SIZE``) as a module and flattens the smaller ones into their parent;
+slang names each kept module by its instance path, so the flow's ``synth_stat.txt`` gives the
+cells of every unit directly (summed over its kept modules; a unit whose own logic is below the
+threshold, ``ard_dfi_seq``, has that logic counted in ``ard_ddrc``). 480,290 cells, of them
+66,246 flops (``DFFHQx4``) and 6 ``fakeregfile_64x64`` (the read return path's holding FIFO),
+66,422 um^2 of cell area (36 % in flops). *logic*: cells that are neither flops nor macros;
+*area*: the flow's cell area of the unit in um^2 (macros included); *%*: share of the top
+level's cells.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - automotive-x8 regs (top)
-     - automotive-x8 cells, unit run
-     - server-rdimm cells (regs)
-   * - ard_port (x2 / x4)
-     - 28,906
-     - n/r
-     - 132,711 (21,954), ``9c973c3``
-   * - ard_wrpath
-     - 9,092
-     - n/r
-     - 69,319 (10,952), ``9c973c3``
+     - cells
+     - flops
+     - logic
+     - macros
+     - area
+     - %
+   * - ard_port (x2)
+     - 170,440
+     - 29,034
+     - 141,406
+     - -
+     - 23,229
+     - 35.5
    * - ard_rdret
-     - 6,734 and 6 ``fakeregfile_64x64``
-     - n/r
-     - 134,305 (10,986), ``9c973c3``
+     - 96,124
+     - 7,164
+     - 88,954
+     - 6
+     - 13,796
+     - 20.0
+   * - ard_wrpath
+     - 53,232
+     - 9,151
+     - 44,081
+     - -
+     - 7,952
+     - 11.1
    * - ard_cim
-     - 5,039
-     - n/r
-     - 85,000 (12,342), ``9c973c3``
-   * - ard_regs
-     - 2,438
-     - n/r
-     - 15,532 (2,449), ``9c973c3``
-   * - ard_arb
-     - 2,389
-     - 13,743, ``5f905e8`` (``syn/run_unit.sh ard_arb automotive_x8``)
-     - 37,738 (5,264), ``9c973c3``
-   * - ard_scrub
-     - 2,011
-     - 13,034, ``099f9a2`` (layout)
-     - 21,088 (3,297), ``9c973c3``
+     - 37,677
+     - 5,158
+     - 32,519
+     - -
+     - 5,098
+     - 7.8
    * - ard_timing
-     - 1,241
-     - n/r
-     - 53,954 (4,205), ``9c973c3``
-   * - ard_wrq
-     - 1,176
-     - n/r
-     - 120,646 (22,158), ``9c973c3``
-   * - ard_errlog
-     - 917
-     - 5,562, ``9c973c3`` (layout)
-     - 13,092 (1,607), ``9c973c3``
-   * - ard_dfi_seq
-     - 893
-     - 8,808, ``5f905e8`` (layout)
-     - 9,294 (902), ``9c973c3``
+     - 16,830
+     - 1,265
+     - 15,565
+     - -
+     - 2,008
+     - 3.5
    * - ard_sched
-     - 839
-     - n/r
-     - 123,009 (2,895), ``9c973c3``
-   * - ard_safety
-     - 835
-     - 3,963, ``0ff0115`` (layout)
-     - 5,721 (933), ``9c973c3``
+     - 15,091
+     - 985
+     - 14,106
+     - -
+     - 1,795
+     - 3.1
+   * - ard_regs
+     - 15,051
+     - 2,243
+     - 12,808
+     - -
+     - 1,989
+     - 3.1
+   * - ard_scrub
+     - 14,238
+     - 2,017
+     - 12,221
+     - -
+     - 2,053
+     - 3.0
+   * - ard_arb
+     - 13,983
+     - 2,434
+     - 11,549
+     - -
+     - 2,119
+     - 2.9
+   * - ard_dfi_seq
+     - 8,399
+     - 857
+     - 7,542
+     - -
+     - 1,015
+     - 1.7
    * - ard_rdq
-     - 700
-     - n/r
-     - 99,591 (13,973), ``9c973c3``
-   * - ard_port_regs (top level)
-     - 532
-     - n/r
-     - n/r
+     - 8,197
+     - 1,028
+     - 7,169
+     - -
+     - 1,055
+     - 1.7
+   * - ard_wrq
+     - 7,066
+     - 1,200
+     - 5,866
+     - -
+     - 994
+     - 1.5
+   * - ard_errlog
+     - 5,646
+     - 1,048
+     - 4,598
+     - -
+     - 814
+     - 1.2
+   * - ard_safety
+     - 5,541
+     - 847
+     - 4,694
+     - -
+     - 767
+     - 1.2
    * - ard_refresh
+     - 4,981
      - 472
-     - 3,592, ``9020b6f`` (layout)
-     - 13,755 (944), ``9c973c3``
+     - 4,509
+     - -
+     - 639
+     - 1.0
+   * - ard_port_regs
+     - 4,506
+     - 748
+     - 3,758
+     - -
+     - 632
+     - 0.9
    * - ard_dfi_cmd
+     - 1,990
      - 331
-     - 2,098, ``41a1895`` (layout)
-     - 4,787 (809), ``9c973c3``
-   * - top level, reset synchronizers
-     - 41
-     - n/r
-     - n/r
+     - 1,659
+     - -
+     - 276
+     - 0.4
+   * - ard_ddrc itself
+     - 1,298
+     - 264
+     - 1,034
+     - -
+     - 189
+     - 0.3
 
-Inside the two automotive-x8 ports the registers are the reorder buffer (``u_rob``, 9,682),
-the R and W channel FIFOs (5,294 and 5,198; 256-bit data words crossing from the port clock),
-the write and read line splitters (2,042 and 1,610), the AR and AW FIFOs (1,406 each), the
-watchdog (632) and the R and B retire logic (620 and 356). The flop count is a floor for a
-unit's area, not its size: at server-rdimm the scheduler has 2,895 registers in 123,009 cells
-(the selection logic over 64 entries), the write queue 22,158 in 120,646.
+server-rdimm: the units of ``make synth`` on ``9c973c3`` (section "make synth"; *regs* as the
+unit's timing report counts them, *logic* = cells - regs - macros). The port is instantiated
+four times: its row is one port, the shares (*% cells*, *% regs*, of the sum over the
+configuration, 1,337,675 cells and 181,532 registers) count all four.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - regs
+     - logic
+     - macros
+     - % cells
+     - % regs
+   * - ard_port (x4)
+     - 132,711
+     - 21,954
+     - 110,749
+     - 8
+     - 39.7
+     - 48.4
+   * - ard_rdret
+     - 134,305
+     - 10,986
+     - 123,309
+     - 10
+     - 10.0
+     - 6.1
+   * - ard_sched
+     - 123,009
+     - 2,895
+     - 120,114
+     - -
+     - 9.2
+     - 1.6
+   * - ard_wrq
+     - 120,646
+     - 22,158
+     - 98,488
+     - -
+     - 9.0
+     - 12.2
+   * - ard_rdq
+     - 99,591
+     - 13,973
+     - 85,618
+     - -
+     - 7.4
+     - 7.7
+   * - ard_cim
+     - 85,000
+     - 12,342
+     - 72,658
+     - -
+     - 6.4
+     - 6.8
+   * - ard_wrpath
+     - 69,319
+     - 10,952
+     - 58,355
+     - 12
+     - 5.2
+     - 6.0
+   * - ard_timing
+     - 53,954
+     - 4,205
+     - 49,749
+     - -
+     - 4.0
+     - 2.3
+   * - ard_arb
+     - 37,738
+     - 5,264
+     - 32,474
+     - -
+     - 2.8
+     - 2.9
+   * - ard_scrub
+     - 21,088
+     - 3,297
+     - 17,791
+     - -
+     - 1.6
+     - 1.8
+   * - ard_regs
+     - 15,532
+     - 2,449
+     - 13,083
+     - -
+     - 1.2
+     - 1.3
+   * - ard_refresh
+     - 13,755
+     - 944
+     - 12,811
+     - -
+     - 1.0
+     - 0.5
+   * - ard_errlog
+     - 13,092
+     - 1,607
+     - 11,485
+     - -
+     - 1.0
+     - 0.9
+   * - ard_dfi_seq
+     - 9,294
+     - 902
+     - 8,392
+     - -
+     - 0.7
+     - 0.5
+   * - ard_safety
+     - 5,721
+     - 933
+     - 4,788
+     - -
+     - 0.4
+     - 0.5
+   * - ard_dfi_cmd
+     - 4,787
+     - 809
+     - 3,978
+     - -
+     - 0.4
+     - 0.4
+
+Inside a port. At automotive-x8 (the run above, per port, cells / flops): the reorder buffer
+``u_rob`` 25,710 / 4,841 (its line store, 16 slots of 256 bits, is 4,096 bits and so stays
+flops behind ``ard_ram_1r1w``: arrays over 4,096 bits go to the macros), the R and W channel
+FIFOs ``u_r_fifo`` and ``u_w_fifo`` 14,524 / 2,647 and 14,338 / 2,615 (storage read through a
+16-way multiplexer), the write and read paths ``u_wr`` 7,840 / 1,022 and ``u_rd`` 7,576 / 820,
+the AR and AW FIFOs 3,796 / 719 each, the secure-region check 1,767 / 0, the transaction
+watchdog ``u_wdog`` 1,719 / 316 and the R and B retire logic 1,577 / 305 and 930 / 174. At
+server-rdimm, the flop bits of one port by submodule from Yosys' coarse count (``read_slang``
+of ``ard_port`` with ``CFG_SERVER_RDIMM``, ``proc``, ``stat -width``; a scratch script, tree
+``a797038``): W FIFO 5,177, R FIFO 4,953, read path 2,715 (and the read table RAM, 64 x 25 bits,
+as flops), write path 1,546 (and the B queue 594), reorder buffer control 1,312 (its line store
+is 8 macros), watchdog 1,110, AR and AW FIFOs 721 each, the two free lists 419 each, R and B
+retire 310 and 178, in all 20,533 flop bits and the 1,600 table bits against the 21,954
+registers of the timing report.
+
+The port watchdog. Confirmed: at automotive-x8 it is 1,719 cells (316 flops) per port, 2.0 %
+of the port and 0.7 % of the top level for both ports; at server-rdimm it is 7,551 cells per
+port (``syn/run_unit.sh ard_port_wdog server_rdimm f3ea78b``, section "Measured results"),
+5.7 % of the port's 132,711 cells in ``9c973c3``, and ``rtl/port/ard_port_wdog.sv`` is the
+same file in ``f3ea78b``, ``9c973c3`` and ``a797038`` (``git rev-parse <commit>:<file>``). The
+remaining storage is what a per-transaction watchdog needs: a valid bit and a 4-bit age per
+read table entry and per write position, and the write positions' IDs; it is not out of
+proportion, and its RTL is not changed.
+
+Out of proportion, each with its figure and the proposed cut (none of them is made here; the
+units belong to other work this session, and no cut is measured):
+
+* The port's channel FIFOs and reorder buffer hold in flops what a macro could. server-rdimm:
+  the W and R FIFOs are 10,130 of a port's 21,954 registers (40,520 with four ports, 22 % of
+  the configuration's registers), 16 entries of 321 and 307 bits each, past the 4,096-bit
+  threshold of the RAM wrappers but built as flops in ``ard_async_fifo``. automotive-x8: the
+  R, W FIFOs and the reorder buffer are 54,572 of a port's 85,239 cells. Cut: the storage of
+  ``ard_async_fifo`` behind a two-clock RAM wrapper (``fakeregfile_64x64`` has separate read
+  and write clocks), 6 and 5 macros at server-rdimm; the reorder buffer's line store in 4
+  ``fakeregfile_64x64`` at automotive-x8 (the wrapper's threshold lowered for it). A macro is
+  234 um^2 (8.36 x 28.0 um) for 4,096 bits, a flop 0.36 um^2 (``DFFHQx4``, 1.35 x 0.27 um)
+  before its read multiplexer; with 16 of a macro's 64 rows used the macro still takes less
+  area than the flops. Cost: the macro's registered read adds one cycle of the reading clock
+  to the FIFO (the R FIFO's on the port clock: 2 ns against the idle-latency target).
+* ``ard_queue_bank`` keeps a one-hot global bank per entry, 64 bits at server-rdimm (4 ranks of
+  16 banks): 4,096 flops in each queue (the write queue's 22,158 registers are 12,686 of its own,
+  6,112 in the bank block, 2,016 in the age matrix and 1,344 in the row tags; the read queue's
+  13,973 are 4,501, 6,112, 2,016 and 1,344, Yosys' coarse count of ``a797038`` as above).
+  Cut: a one-hot rank (4) and a one-hot bank of the rank (16), 20 bits per entry: 1,280 flops
+  per queue, 2,816 fewer in each; the per-bank match becomes one AND2 per entry and bank, one
+  gate level more on the scheduler's input paths (ard_sched has +159.2 ps at server-rdimm).
+* ``ard_wrq`` keeps, per entry, the older same-line writes it waits for as a 64-bit vector
+  (``wr_wait_r``, 4,096 flops at server-rdimm) and the older same-line reads likewise
+  (``rd_wait_r``, 4,096). An entry is offered to the scheduler (``o_pending``) only when its write
+  vector is empty, so same-line writes issue and retire in order and the youngest older
+  same-line write alone decides: an index and a valid bit, 7 bits per entry (448 flops, 3,648
+  fewer). For the read vector no such order was established (whether same-line reads always
+  retire in age order was not examined), so it stays.
+* ``ard_rdret``'s correcting decoder is 94,803 cells at automotive-x8, 20 % of the top level
+  (its control and line FIFO 32,472 cells and 4,198 flops, the error-value and correction stage
+  ``u_fo`` 17,754, the Chien search 17,143, Berlekamp-Massey 12,894, the syndrome 5,037). The
+  slow path is multi-cycle by the specification (a corrected line may take 8 cycles more): a
+  Chien search and correction over half the symbol positions per cycle would halve those two
+  stages; not analysed further.
+* Not out of proportion by these figures: ard_sched (123,009 cells, 2,895 registers at
+  server-rdimm: the selection logic over 128 entries), ard_cim (its per-bank counters are the
+  monitor's shadow state).
 
 Flow settings
 =============
