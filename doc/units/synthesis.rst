@@ -882,6 +882,27 @@ the read return path; the units' shares of the 455,022 were not counted (a flat 
 most used cells: AO21 (73,704), the flops (64,616 ``DFFHQx4``), AND2 (61,126), buffers (40,987)
 and XNOR2 (38,535). This is the netlist of ``make xcheck`` and ``make gls`` below.
 
+Top level, automotive-x8, hierarchical, ``rtl/`` of ``a797038`` (the working tree at that
+commit), 2026-12-20, started 14:48 UTC in a synthesis window (no layout running)::
+
+    ARD_SNAPSHOT=. ARD_MAKE_ARGS=SYNTH_HIERARCHICAL=1 ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8
+
+Yosys 50.7 minutes (1,941 CPU s, 1,431 s of it in ABC over 104 kept modules, 1.5 GB peak; the
+first 35 minutes at the script's ``nice`` level on a host with a load of about 12, the rest at
+the normal level), the flow's database step 49 s, the static timing 6 minutes. 480,290 cells
+(the leaf cells at every level, ``syn/sta.tcl``), 66,252 registers, 6 ``fakeregfile_64x64``,
+worst setup slack +170.7 ps, worst hold slack +48.4 ps, status ok. Worst path per group:
+register to register +170.7 ps (53 levels, the scheduler's output register
+``u_sched/u_out/o_row_cmd[28]`` through the monitor's checks into a bank's WR-to-RDA counter
+``u_cim/.../g_bank[1].u_wr_rda.o_busy[0]``: the command path of section "Not yet done" at
+automotive-x8, here across the kept module boundaries, which ABC does not optimize across),
+input to register +1221.5 ps (18 levels, ``i_dfi_rddata[135]`` -> the decoder's syndrome flag
+``u_syn/o_nonzero``), register to output +1148.9 ps (10 levels, the R FIFO's read pointer into
+``o_rlast[1]``), no input-to-output path. The flat run of ``f3ea78b`` (455,022 cells, +676.1
+ps) has 25,268 cells fewer: logic optimized across the unit boundaries there. This is the
+netlist of the ``make xcheck`` and ``make gls`` runs of ``a797038`` below, and of the area
+table above.
+
 ard_sched at server-rdimm, rebuilt scheduler (stage-1 candidates per bank, stage-2 picks
 across them, the address read by index after the output register), flat, ``rtl/`` of commit
 ``11afe76`` (the scheduler's files are the same in ``e6aa073``, where the packages differ only
@@ -1675,6 +1696,23 @@ end), and the refresh manager makes no maintenance request, so the benches' hand
 not exercised. ``o_mnt_cmd`` of ard_dfi_seq keeps up to 25 unknown bits while its valid is low
 (not checked).
 
+2026-12-20, tree ``a797038`` with the benches on the shared loop: the unit benches on the units'
+modules of the hierarchical top-level netlist (section "Measured results"; each unit's kept
+module and the modules under it taken out of the netlist and named as the unit, by a scratch
+script, then ``make xcheck UNIT=<unit> XCHECK_NETLIST=<that file>``): ard_arb all 19 control
+outputs known for 2,000 cycles after reset, 12 of 19 unknown without reset (data inputs at X,
+at most 372 unknown data bits at one sample); ard_errlog 8 known, 3 of 8 unknown without reset;
+ard_safety 12 known, 5 of 12 unknown without reset; ard_scrub 7 known, 6 of 7 unknown without
+reset (the maintenance write's fields unknown while ``o_mw_valid`` is low, as before);
+ard_refresh 11 known, 8 of 11 unknown without reset. All five passed. ard_dfi_seq has no module
+of its own in that netlist (its own logic is below the flow's keep size and is flattened into
+``ard_ddrc``), so its bench was not run; its port widths were compared with the RTL's
+(``read_slang`` of ``ard_dfi_seq`` at automotive-x8, ``write_json``) and match. Two benches had
+port widths of older trees, which the target's compile-log check reported as a failure: the
+refresh bench's settings port (210 bits, now 232) and the supervisor bench's fault sources
+(26, now 28); both are corrected. ard_refresh also passed on its routed netlist (section
+"Layout (make pnr)").
+
 Gate-level test (make gls)
 ==========================
 
@@ -1717,6 +1755,42 @@ of ``5f905e8`` (section "Start from X"; 455,912 cells; the tree before the DFI s
 whose extra resets do not change a run from random initial values) was started at 09:49 UTC
 in a sim slot; its Verilator build (one process, 4.7 GB resident, still verilating after 60
 minutes) had not finished when this page was written, so no gate-level test result exists.
+
+Why the build took so long, measured on tree ``a797038`` (2026-12-20):
+
+* Scratch netlists (nothing of them in the repository): 1 and 8 copies of the synthesized
+  ard_refresh netlist of the layout of ``45af7dc`` (4,895 cells each) flattened into one module
+  by Yosys, with the five ASAP7 model files and a clock-and-reset bench, built with the
+  target's Verilator options and 2 jobs in a sim slot. Verilator writes about 1 kB of C++ per
+  cell (5.1 MB for 1 copy, 40 MB for 8): each flop is two user-defined primitives, each net has
+  its own random start value and each flop's timing-check notifier its own trigger. 1 copy:
+  Verilator's own step 4.3 s, C++ compile 46 s; 8 copies (39,160 cells): 50 s and 334 s at
+  -O1, 58 s and 100 s at -O0, where the 20,000-cycle run took 28.5 s instead of 10.1 s. With
+  ``-fno-inline`` Verilator's own step of 8 copies took 112 s and wrote as much C++ (41 MB).
+* The top level: the build of the hierarchical netlist of ``a797038`` (480,290 cells) as the
+  target stood (``make gls GLS_NETLIST=<netlist>``, slot started 15:42 UTC, module inlining on)
+  reached 4.9 GB in Verilator's own step within 3 minutes and then stayed in one loop: sampled
+  with gdb, the main thread walked a linked list of 1,400 to 28,000 nodes per sample, a new
+  list at every sample, in the code of the inlining decision (the string ``inlinedSize <
+  inlineMult`` beside it; the multiplier in the compare is 2,000, ``--inline-mult``'s default,
+  the other factor 12, a cell model's size). The decision for each cell instance counts the
+  instances of its cell type, which for this netlist's 77 cell types is about 19.5 G list steps
+  (the sum of the squares of their counts; 66,246 flops of one type). The build of ``5f905e8``
+  that ran over 60 minutes sat at the same 4.7 to 4.9 GB. This build was stopped after 9
+  minutes.
+
+So the target now builds with ``-fno-inline`` (the cells stay modules; Verilator's later steps
+are linear in the cells) and ``GLS_OPT=-O0`` (the tests are short: ``smoke`` and ``rd_fault``
+run 10 us and 16 us of simulated time at the RTL, 4,000 and 6,400 controller cycles; ``python
+dv/run_tests.py --build build/rtl --jobs 2 --build-jobs 2 --tier full --only
+top.automotive_x8.smoke`` and ``--only top.automotive_x8.rd_fault`` on ``a797038``, both
+passed).
+
+``make gls GLS_NETLIST=<netlist>`` with these settings and the same netlist (480,290 cells, tree
+``a797038``) was started at 15:52 UTC in a sim slot (``GLS_JOBS=2``, the host at a load of
+about 12): Verilator's own step passed the inlining stage and was still running at 16:12 UTC
+(5.7 GB resident, growing), with no C++ written yet, when this page was last written. So the
+gate-level test still has no result: ``make gls`` is not demonstrated for the release.
 
 Earlier: not run. The target was checked only for its failure without a netlist (``make gls``
 in a clone without a synthesized top level: "gls: no netlist ...", exit status 2). With the
