@@ -620,10 +620,10 @@ configuration, 1,337,675 cells and 181,532 registers) count all four.
      - 0.4
      - 0.4
 
-Inside a port. At automotive-x8 (the run above, per port, cells / flops): the reorder buffer
-``u_rob`` 25,710 / 4,841 (its line store, 16 slots of 256 bits, is 4,096 bits and so stays
+Inside a port. At automotive-x8 (the run above, port 0, cells / flops): the reorder buffer
+``u_rob`` 25,719 / 4,841 (its line store, 16 slots of 256 bits, is 4,096 bits and so stays
 flops behind ``ard_ram_1r1w``: arrays over 4,096 bits go to the macros), the R and W channel
-FIFOs ``u_r_fifo`` and ``u_w_fifo`` 14,524 / 2,647 and 14,338 / 2,615 (storage read through a
+FIFOs ``u_r_fifo`` and ``u_w_fifo`` 14,524 / 2,647 and 14,350 / 2,615 (storage read through a
 16-way multiplexer), the write and read paths ``u_wr`` 7,840 / 1,022 and ``u_rd`` 7,576 / 820,
 the AR and AW FIFOs 3,796 / 719 each, the secure-region check 1,767 / 0, the transaction
 watchdog ``u_wdog`` 1,719 / 316 and the R and B retire logic 1,577 / 305 and 930 / 174. At
@@ -651,7 +651,7 @@ units belong to other work this session, and no cut is measured):
   the W and R FIFOs are 10,130 of a port's 21,954 registers (40,520 with four ports, 22 % of
   the configuration's registers), 16 entries of 321 and 307 bits each, past the 4,096-bit
   threshold of the RAM wrappers but built as flops in ``ard_async_fifo``. automotive-x8: the
-  R, W FIFOs and the reorder buffer are 54,572 of a port's 85,239 cells. Cut: the storage of
+  R, W FIFOs and the reorder buffer are 54,593 of a port's 85,239 cells. Cut: the storage of
   ``ard_async_fifo`` behind a two-clock RAM wrapper (``fakeregfile_64x64`` has separate read
   and write clocks), 6 and 5 macros at server-rdimm; the reorder buffer's line store in 4
   ``fakeregfile_64x64`` at automotive-x8 (the wrapper's threshold lowered for it). A macro is
@@ -1695,6 +1695,14 @@ windows are idle: with configuration and timing 0 the DFI sequencer does not rea
 end), and the refresh manager makes no maintenance request, so the benches' handshake stubs are
 not exercised. ``o_mnt_cmd`` of ard_dfi_seq keeps up to 25 unknown bits while its valid is low
 (not checked).
+
+2026-12-20, the top level of ``a797038`` (the hierarchical netlist of section "Measured
+results", ``make xcheck XCHECK_NETLIST=<netlist>``): not run to its end. The first attempt's
+Icarus compile (``ivl``, 3.5 GB) was ended by the kernel's out-of-memory killer while the shared
+host's memory was exhausted; the second was stopped at 4.1 GB in the compile, with 1.5 GB left
+on the host, so that the gate-level build running beside it (5.5 GB) was not the next to be
+ended. The top-level check therefore passes only on ``c343cfa`` (flat netlist, above); whether
+it passes on the hierarchical netlist of ``a797038`` is not known.
 
 2026-12-20, tree ``a797038`` with the benches on the shared loop: the unit benches on the units'
 modules of the hierarchical top-level netlist (section "Measured results"; each unit's kept
