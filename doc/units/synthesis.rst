@@ -1796,9 +1796,17 @@ passed).
 
 ``make gls GLS_NETLIST=<netlist>`` with these settings and the same netlist (480,290 cells, tree
 ``a797038``) was started at 15:52 UTC in a sim slot (``GLS_JOBS=2``, the host at a load of
-about 12): Verilator's own step passed the inlining stage and was still running at 16:12 UTC
-(5.7 GB resident, growing), with no C++ written yet, when this page was last written. So the
-gate-level test still has no result: ``make gls`` is not demonstrated for the release.
+about 12): Verilator's own step passed the inlining stage (sampled with gdb: a tree walk, its
+state changing between samples) and grew from 4.9 to 5.9 GB in 26 minutes without writing C++.
+At 16:18 UTC the host's available memory stayed below 300 MB (other builds' compilers held 1.5
+to 2.6 GB each), and the build was stopped by a watch of this run, so that the kernel's
+out-of-memory killer would not end the running layout or other work; the target then reported
+"gls: build failed". So the gate-level test still has no result, and ``make gls`` is not
+demonstrated for the release. The build needs a host with more than 6 GB free for Verilator's
+own step (more than the 4.9 GB of the inlined build) and about an hour; the command, in a sim
+slot of a quiet host::
+
+    make gls GLS_NETLIST=<the netlist of make xcheck or syn/run_unit.sh top automotive_x8>
 
 Earlier: not run. The target was checked only for its failure without a netlist (``make gls``
 in a clone without a synthesized top level: "gls: no netlist ...", exit status 2). With the
