@@ -7,7 +7,7 @@ ever in the product. The script copies the repository's rtl/, dv/, lint/ and sw/
 becomes 'if (ard_mut_pkg::sel == K) <new> else <old>' (for a continuous assignment, a conditional
 right-hand side), and ard_mut_pkg::sel is read from the plusarg +ARD_MUT=K (0: no fault). One
 build of each bench of the table then serves all of its mutants, with the runner's own
-Verilator options and C++ optimization (dv/run_tests.py, verilator_build and BUILD_OPT) and
+Verilator options and C++ optimization (dv/run_tests.py, verilate, compile_cpp, BUILD_OPT) and
 its plusargs of the full test list. The benches run one after another (the server-rdimm build
 last): each is built, each of its tests runs without a fault and must pass for its mutants to
 be judged, then each mutant runs its test with +ARD_MUT=K. Killed: the test fails (a check, an
@@ -248,11 +248,16 @@ def main():
             files = ["-f", "rtl/ard_rtl.f", "-f", "dv/tb/files.f"]
             defines = [runner.CONFIG_DEFINE[name]]
         t0 = time.monotonic()
-        ok, cpu = runner.verilator_build(obj, top, files, defines, log, args.jobs, False,
-                                         runner.BUILD_OPT)
+        # The runner's two steps: Verilator, then the C++ compile at its optimization levels.
+        ok, cpu = runner.verilate(obj, top, files, defines, log, args.jobs, False)
+        if ok:
+            ok, cpu_cc = runner.compile_cpp(obj, top, log, args.jobs, runner.BUILD_OPT,
+                                            runner.BUILD_OPT_SLOW)
+            cpu += cpu_cc
         build_of[bench] = time.monotonic() - t0
         print(f"mutants: build {bench}: {'ok' if ok else 'FAILED'} in {build_of[bench]:.0f} s, "
-              f"CPU {cpu:.0f} s (C++ {runner.BUILD_OPT})", flush=True)
+              f"CPU {cpu:.0f} s (C++ {runner.BUILD_OPT}, once-only code "
+              f"{runner.BUILD_OPT_SLOW})", flush=True)
         ms = [m for m in runnable if m["bench"] == bench]
         if not ok:
             for m in ms:
