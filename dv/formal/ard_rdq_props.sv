@@ -4,11 +4,11 @@
 // insert's entry), and from them the reservations left, R = max(0, rsv_rmw - RMW reads held)
 // and S likewise for scrub, and the free entries F = N - valid. Properties: inserts land in
 // free entries (one each) and only a retire frees one; o_count counts the valid entries;
-// with the reservation settings at most N together and not changed while the queue held an
-// entry: F >= R + S (every unused reservation has a free entry), a port read is offered an
-// entry only when F > R + S (ordinary reads never take the last reserved entry), and an RMW
-// (scrub) read is always offered an entry while R > 0 (S > 0): a partial write always gets its
-// RMW read. The users' rules (insert only when offered, issue a pending entry, retire or retry
+// with the reservation settings at most N together, whatever their changes under traffic: a
+// port read is offered an entry only when F > R + S (ordinary reads never take a reserved
+// entry); with the settings also not changed while the queue held an entry: F >= R + S
+// (every unused reservation has a free entry), and an RMW (scrub) read is always offered an
+// entry while R > 0 (S > 0): a partial write always gets its RMW read. The users' rules (insert only when offered, issue a pending entry, retire or retry
 // an issued one) are asserted here in simulation and assumed in the proof
 // (dv/formal/ard_rdq_fv.sv). Each property is a clocked assertion of one expression.
 // Latency: none; the checker only observes.
@@ -73,6 +73,7 @@ module ard_rdq_props
   logic [CW-1:0] scrub_left;
   logic          rsv_changed;
   logic          rsv_dirty;
+  logic          rsv_fit;     // settings within the queue
   logic          rsv_rule;    // settings within the queue and not changed under traffic
 
   always_comb begin
@@ -95,8 +96,8 @@ module ard_rdq_props
         '0;
     rsv_changed = {i_sched.rsv_rmw, i_sched.rsv_scrub} != rsv_q_r;
     rsv_dirty   = (rsv_dirty_r || rsv_changed) && (o_valid != '0);
-    rsv_rule    = !rsv_dirty &&
-                  ((CW'(i_sched.rsv_rmw) + CW'(i_sched.rsv_scrub)) <= CW'(N));
+    rsv_fit     = (CW'(i_sched.rsv_rmw) + CW'(i_sched.rsv_scrub)) <= CW'(N);
+    rsv_rule    = !rsv_dirty && rsv_fit;
   end
 
   always_ff @(posedge i_clk) begin
@@ -165,7 +166,7 @@ module ard_rdq_props
   assert property (@(posedge i_clk) !i_rst_n || !rsv_rule || (free_cnt >= rmw_left + scrub_left));
   p_port_rsv :
   assert property (@(posedge i_clk)
-                   !i_rst_n || !rsv_rule || !o_alloc_ok || (free_cnt > rmw_left + scrub_left));
+                   !i_rst_n || !rsv_fit || !o_alloc_ok || (free_cnt > rmw_left + scrub_left));
   p_rmw_slot :
   assert property (@(posedge i_clk) !i_rst_n || !rsv_rule || (rmw_left == '0) || o_mnt_rmw_ok);
   p_scrub_slot :

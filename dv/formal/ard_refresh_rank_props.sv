@@ -6,7 +6,11 @@
 // for the MR3 write, and none is held or raised in the cycle that applies a new mode (it would
 // be counted in the old mode's terms after the conversion); a rank at the postponement limit
 // of its mode (active, no other request taken, not in the hold) asks for an urgent REF in the
-// next cycle. Each property is a clocked assertion of one expression, the form SymbiYosys
+// next cycle; the debt stays within the register's range (-40..60). The pull-in floor of the
+// debt across mode changes depends on the stagger leads of ard_refresh, which are free here;
+// the upper DDR4 bound (9 intervals without REF) is the scheduler's: the rank asks for the urgent
+// REF at the limit (above), and the debt rises past it only while that REF is not served.
+// Each property is a clocked assertion of one expression, the form SymbiYosys
 // proves (dv/formal/ard_refresh_rank.sby); values of the previous cycle are held in registers
 // of this checker.
 // Latency: none; the checker only observes.
@@ -51,6 +55,8 @@ module ard_refresh_rank_props
 
   p_pull_limit :
   assert property (@(posedge i_clk) !i_rst_n || !paid_ref || (debt_r > -mode_max));
+  p_debt_range :
+  assert property (@(posedge i_clk) !i_rst_n || ((debt_r <= 7'sd60) && (debt_r >= -7'sd40)));
   p_hold_no_ref :
   assert property (@(posedge i_clk) !i_rst_n || !(i_mode_hold && i_ack && (cmd_r == CMD_REF)));
   p_apply_no_ref :

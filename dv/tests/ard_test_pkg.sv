@@ -92,6 +92,7 @@ package ard_test_pkg;
   `include "ard_test_wr_crc_single.svh"
   `include "ard_test_init_tmod.svh"
   `include "ard_test_war_hazard.svh"
+  `include "ard_test_rsv_change.svh"
   `include "ard_test_wr_recovery.svh"
   `include "ard_test_failsafe_base.svh"
   `include "ard_test_failsafe_wdog_port.svh"
@@ -429,6 +430,10 @@ package ard_test_pkg;
       end
       "war_hazard": begin
         ard_test_war_hazard t = new(env, name, seed);
+        return t;
+      end
+      "rsv_change": begin
+        ard_test_rsv_change t = new(env, name, seed);
         return t;
       end
       "wr_recovery": begin

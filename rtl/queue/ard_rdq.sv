@@ -399,13 +399,26 @@ module ard_rdq
   a_two_ins_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_ins_valid && i_mnt_ins_valid) |-> (port_free_idx != mnt_idx));
-  // Reservations: port reads never take the reserved entries.
+  // Reservations: port reads never take the reserved entries. A change of the reservation
+  // settings while the queue holds an entry applies in full once the queue has drained: until
+  // then the entries already held may cover the new reservations.
+  logic [7:0] rsv_prev_r;
+  logic       rsv_moved_r;
+  logic       rsv_moved;
+  assign rsv_moved = (rsv_moved_r || ({i_sched.rsv_rmw, i_sched.rsv_scrub} != rsv_prev_r)) &&
+                     !(&free_vec);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsv_moved_r <= 1'b0;
+    end else begin
+      rsv_moved_r <= rsv_moved;
+    end
+    rsv_prev_r <= {i_sched.rsv_rmw, i_sched.rsv_scrub};
+  end
   a_rsv_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_cnt_r >= rmw_left + scrub_left || $past(
+    (free_cnt_r >= rmw_left + scrub_left) || rsv_moved || $past(
       !i_rst_n
-  ) || $past(
-      i_sched.rsv_rmw != i_sched.rsv_rmw || i_sched.rsv_scrub != i_sched.rsv_scrub
   ));
   // Legal transitions
   a_issue_pending :
