@@ -2,6 +2,10 @@
 // cycle; allocations come only while o_avail, and frees only name an allocated index (a shadow
 // bitmap of this wrapper), as the free list's users guarantee. The properties come from
 // ard_port_freelist_props and ard_sync_fifo_props through the binds in ard_formal_bind.sv.
+// The l_* assertions are the lemmas of the k-induction at the shipped sizes: every index is
+// exactly once either allocated, never handed out (at or above the initial count) or held in
+// the FIFO, and the counters agree; they name the block's internal state, so they live here,
+// not in the checker that the simulations bind.
 module ard_port_freelist_fv #(
   parameter int unsigned N     = 4,
   parameter int unsigned IDX_W = 2
@@ -39,6 +43,50 @@ module ard_port_freelist_fv #(
   m_free_held :
   assume property (@(posedge i_clk)
                    !i_free || ((int'(i_free_idx) < int'(N)) && held_r[i_free_idx]));
+
+  // Lemmas: every FIFO entry (from the read pointer, o_count of them) holds a distinct index
+  // that was handed out (below the initial count) and is free; no index at or above the
+  // initial count is allocated; the FIFO holds as many entries as there are free handed-out
+  // indices. Together: each index is exactly once allocated, not yet handed out or queued.
+  localparam int unsigned CNT_W = $clog2(N + 1);
+  logic [N-1:0][IDX_W-1:0] slot_idx;  // FIFO entry k, k-th from the read pointer
+  logic [N-1:0]            slot_vld;
+  logic                    fifo_ok;
+  logic                    init_ok;
+  always_comb begin
+    fifo_ok = 1'b1;
+    init_ok = 1'b1;
+    for (int unsigned k = 0; k < N; k++) begin
+      slot_idx[k] = u_dut.u_fifo.mem_r[(int'(u_dut.u_fifo.rptr_r) + k) % N];
+      slot_vld[k] = CNT_W'(k) < u_dut.u_fifo.count_r;
+    end
+    for (int unsigned k = 0; k < N; k++) begin
+      if (slot_vld[k] && ((CNT_W'(slot_idx[k]) >= u_dut.init_cnt_r) || held_r[slot_idx[k]])) begin
+        fifo_ok = 1'b0;
+      end
+      for (int unsigned l = k + 1; l < N; l++) begin
+        if (slot_vld[l] && (slot_idx[k] == slot_idx[l])) fifo_ok = 1'b0;
+      end
+    end
+    for (int unsigned i = 0; i < N; i++) begin
+      if ((CNT_W'(i) >= u_dut.init_cnt_r) && held_r[i]) init_ok = 1'b0;
+    end
+  end
+
+  l_init_range :
+  assert property (@(posedge i_clk) !i_rst_n || (int'(u_dut.init_cnt_r) <= int'(N)));
+  l_fifo :
+  assert property (@(posedge i_clk) !i_rst_n || fifo_ok);
+  l_init :
+  assert property (@(posedge i_clk) !i_rst_n || init_ok);
+  l_fifo_count :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dut.u_fifo.count_r + CNT_W'($countones(
+      held_r
+  )) == u_dut.init_cnt_r));
+  l_shadow :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dut.u_port_freelist_props.alloc_r == held_r));
+  l_used :
+  assert property (@(posedge i_clk) !i_rst_n || (u_dut.used_r == CNT_W'($countones(held_r))));
 
   ard_port_freelist #(
     .N    (N),

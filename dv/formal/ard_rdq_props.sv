@@ -8,9 +8,9 @@
 // port read is offered an entry only when F > R + S (ordinary reads never take a reserved
 // entry); with the settings also not changed while the queue held an entry: F >= R + S
 // (every unused reservation has a free entry), and an RMW (scrub) read is always offered an
-// entry while R > 0 (S > 0): a partial write always gets its RMW read. The users' rules (insert only when offered, issue a pending entry, retire or retry
-// an issued one) are asserted here in simulation and assumed in the proof
-// (dv/formal/ard_rdq_fv.sv). Each property is a clocked assertion of one expression.
+// entry while R > 0 (S > 0): a partial write always gets its RMW read. The users' rules
+// (insert only when offered, issue a pending entry, retire or retry an issued one) are
+// asserted here in simulation and assumed in the proof (dv/formal/ard_rdq_fv.sv). Each property is a clocked assertion of one expression.
 // Latency: none; the checker only observes.
 module ard_rdq_props
   import ard_pkg::*;
