@@ -1064,6 +1064,43 @@ by name.
 Exclusions are in ``dv/cov/coverage_exclusions.txt``, one a line with its reason: a file glob
 and a pattern on the source line, so that they do not depend on line numbers.
 
+Functional coverage
+-------------------
+
+The coverage run of ``make coverage`` on tree ``a797038`` (the full list of both
+configurations and every unit bench) had not ended when this page was last written, so its
+bins are not listed here. Measured instead: the covergroup bins of the automotive-x8 full
+list on tree ``4f75d16`` (``dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full
+--only top.automotive_x8``, 89 runs, all passed; then ``dv/cov/coverage_report.py --build
+build --bins-only``): 598 of 1,227 bins hit. Server-rdimm and server-ddr5 runs are not in this
+figure, so a bin that only those configurations reach is listed as missed. Missed bins of the
+test plan's cover points at automotive-x8:
+
+* CA error type x command x pin group (``cg_err_ca``): 174 of 180; missed: 2 pins x ACT x A10,
+  2 pins x ACT x A17, 2 pins x WR x A10, parity-detected x ACT x A11..A13, parity-detected x
+  ACT x ACT_n, parity-detected x RD x ACT_n. Exact command kind (``cg_ca``): ZQCL and SRE
+  never carry a planted CA error (as the cover points above say), 32 of 72 cross bins.
+* Data-side errors (``cg_err_data``), 16 of 25: device fault on write on devices 1 to 4, pin
+  fault on read on device 2, pin fault on write on devices 0, 1, 3 and 4.
+* Decoder class x source x shape x marks (``cg_ecc``): every class and every source hit;
+  shapes "device and pin" and "two devices" and two marked devices missed; the full cross
+  15 of 525 (most of its bins pair a class with a shape or source that cannot give it; the
+  test plan does not yet say which bins are reachable).
+* Alert recovery (``cg_rec_state``, ``cg_rec_evt``): every state and event; the fatal state
+  of a recovery of blocked commands only (without ALERT_n) missed.
+* Refresh (``cg_ref_debt``, ``cg_ref_cmd``): debt at the pull-in limit in 1x mode missed;
+  extra REFs after a self-refresh exit in 1x mode missed (the standard asks for them only in
+  2x and 4x); power-down entry and exit, PREA and ZQCS in 2x and 4x modes missed.
+* Power states (``cg_lp_state``): all 7 hit.
+* Scrub and log paths: scrub (``cg_scrub_path``) 8 of 9, the poisoned maintenance write
+  missed; error log (``cg_elog_dec``) 8 of 12, ADDR and POISON classes of RMW and scrub reads
+  missed; other log sources (``cg_elog_src``) all 10 hit.
+* Watchdog and fault sources (``cg_fault_src``): all 28 hit.
+* Outside the list: AxSIZE 5 (32 bytes, wider than the 128-bit automotive-x8 port) and the
+  rank-switch turnarounds (one rank) cannot occur in this configuration.
+
+No test or bin was added for these misses.
+
 Formal proofs
 =============
 
@@ -1101,27 +1138,30 @@ block                   properties                                    proved at,
                         ``o_gnt_idx``; round robin: a requester that
                         keeps requesting is granted before N - 1
                         grants of others are taken
-``ard_port_freelist``   an available index is in range and not        N 4 (its FIFO included); pdr
-                        allocated; ``o_used`` is the number of
-                        allocated indices; an index is available
-                        exactly while fewer than N are allocated
-                        (the reorder-slot and transaction-entry
+``ard_port_freelist``   an available index is in range and not        N 4 (its FIFO included), pdr;
+                        allocated; ``o_used`` is the number of        N 8, k-induction depth 3,
+                        allocated indices; an index is available      lemmas: each index exactly
+                        exactly while fewer than N are allocated      once allocated, not handed
+                        (the reorder-slot and transaction-entry       out or in the FIFO
                         credits); assumed: allocate only while
                         ``o_avail``, free only an allocated index
-``ard_sched``           read-return credits: the reads in flight      one rank, 4-entry queues
-                        (read commands, ``o_rq_issue_valid``, less    (``make_cfg(1, 128, 32, 8, 1,
-                        credit returns) never exceed                  4, 4, 8, 8, 16)``), every
+``ard_sched``           read-return credits: the reads in flight      one rank, Q-entry queues, Q 4,
+                        (read commands, ``o_rq_issue_valid``, less    8, 16 (``make_cfg(1, 128, 32,
+                        credit returns) never exceed                  8, 1, Q, Q, 8, 8, 16)``), every
                         ``RD_RET_CREDITS``, the one in ``o_col_cmd``  other input free; k-induction,
                         included: no read without a credit, so the    depth 2, lemma: credit count
                         count never goes below zero and every issued  plus reads in flight is the
                         read has a place in the read return path;     pool
                         the read commands are the valid RD / RDA
-                        column commands. Assumed (user's rule,
-                        asserted in simulation): a credit returns
-                        only for a read of an earlier cycle whose
-                        credit has not returned (ard_rdret returns
-                        one per line handed off); the count never
-                        exceeds the pool follows from it
+                        column commands; the scheduler's own credit
+                        count ``credit_r`` (bound by name) stays in
+                        0..``RD_RET_CREDITS`` and a read is picked
+                        only with a credit left. Assumed (user's
+                        rule, asserted in simulation): a credit
+                        returns only for a read of an earlier cycle
+                        whose credit has not returned (ard_rdret
+                        returns one per line handed off); the count
+                        never exceeds the pool follows from it
 ``ard_rdret_hold``      the holding FIFO that the credits cover:      DEPTH 4 and 5, WIDTH 2; pdr
                         lines leave in arrival order with their data
                         (reference queue), none lost or repeated; a
@@ -1174,13 +1214,15 @@ block                   properties                                    proved at,
                         and the free entries F: inserts land in free  lemmas: the queue's free, RMW
                         entries, only a retire frees one;             and scrub counters and entry
                         ``o_count`` counts the valid entries; with    kinds agree with the checker's
-                        the settings at most N together and not
-                        changed while an entry is held: F >= R + S,
-                        a port read is offered an entry only when F
-                        > R + S (ordinary reads never take the last
-                        reserved entry), an RMW (scrub) read is
-                        always offered one while R > 0 (S > 0): a
-                        partial write always gets its RMW read.
+                        the settings at most N together, whatever
+                        their changes under traffic: a port read is
+                        offered an entry only when F > R + S
+                        (ordinary reads never take a reserved
+                        entry); with the settings also not changed
+                        while an entry is held: F >= R + S, an RMW
+                        (scrub) read is always offered one while R >
+                        0 (S > 0): a partial write always gets its
+                        RMW read.
                         Settings free. Assumed (user's rules,
                         asserted in simulation): inserts only when
                         offered, issue of a pending entry, retire or
@@ -1195,7 +1237,8 @@ block                   properties                                    proved at,
                         applies a mode; a rank at the postponement    rules): the maintenance
                         limit of its mode (active, nothing else       handshake, the hold rising
                         taken, not in the hold) asks for an urgent    only after a cycle with
-                        REF in the next cycle                         ``o_mode_ready``, the apply
+                        REF in the next cycle; the debt stays in the  ``o_mode_ready``, the apply
+                        register's range -40..60
                                                                       only in the hold to another
                                                                       mode, the rank enable never
                                                                       falling and rising outside
@@ -1238,10 +1281,108 @@ against the device model in ``refresh_mode`` and ``refresh_limit``).
 
 Not proved: ``ard_age_matrix`` (one and two inserts) at N = 16 (neither engine finished within
 5 minutes) and at the server-rdimm size of 64 (the simulations check them there); ``ard_rdq``
-and ``ard_sched`` at the server-rdimm queue sizes; the write queue's side of the RMW request
+at the server-rdimm queue size and ``ard_sched`` beyond 16-entry queues and one rank; the write queue's side of the RMW request
 (held until ready, one at a time) only by its own assertions; ``ard_cim_hist``'s row-command
 and write-queue index fields of an entry (the model keeps valid, time stamp, blocked flag and
-kind). ``ard_port_freelist`` at N = 6 was proved once (10 minutes, left out of CI).
+kind). ``ard_port_freelist`` at N = 6 was proved once by ``abc pdr`` (10 minutes, left out
+of CI); N = 8 is proved in CI by k-induction on lemmas (below); N = 64 is not proved.
+
+Control-block properties of the closure list, where each is proved and which concurrent
+assertion checks it in the simulations (the checker bound by ``dv/formal/ard_formal_bind.sv``
+into every instance at the shipped sizes, and the block's own assertions in ``rtl/``). Times:
+wall time of each task (in the order of the sizes) from SymbiYosys' summary in ``make formal
+JOBS=2`` of tree ``3bdd670``, run through the machine's slot tool on the shared host: all 20
+tasks of the nine ``.sby`` files ``PASS``, the target exited 0, in about 4 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 22 14 8 18
+
+   * - property
+     - module (checker's properties)
+     - task: sizes
+     - engine
+     - time
+     - SVA in the simulations
+   * - read-return credits never below zero, never above the pool
+     - ``ard_sched`` (``ard_sched_props``: ``p_credit_max``, ``p_credit_spend``, ``p_credit_cover``,
+       ``p_return_rule``)
+     - ``ard_sched.sby`` ``q4``, ``q8``, ``q16``: one rank, 4-, 8- and 16-entry queues
+     - ``smtbmc yices``, k-induction depth 2
+     - 29, 38, 51 s
+     - the same checker (every rank and queue size); RTL ``a_credit_max``, ``a_credit_spend``,
+       ``a_credit_return``
+   * - per-rank refresh debt within the DDR4 bounds
+     - ``ard_refresh_rank`` (``p_pull_limit``, ``p_urgent_at_limit``, ``p_debt_range``,
+       ``p_hold_no_ref``, ``p_apply_no_ref``)
+     - ``ard_refresh_rank.sby`` ``rank``: one rank, every input free but the handshake and
+       mode-change rules
+     - ``abc pdr``
+     - 3 s
+     - the same checker (every rank); RTL ``a_pull_limit``, ``a_debt_range``, ``a_debt_steady``,
+       ``a_mode_hold``
+   * - age matrices antisymmetric, one oldest
+     - ``ard_age_matrix`` (``p_antisym``, ``p_transitive``, ``p_ranks``, ``p_pick_one``,
+       ``p_pick_oldest``, ``p_ins_youngest``)
+     - ``ard_age_matrix.sby`` ``n4``, ``n8``, ``n4_two``, ``n8_two``: N 4 and 8, one and two insert
+       ports
+     - ``abc pdr``
+     - 6, 17, 6, 16 s
+     - the same checker in the read and write queues (64 entries at server-rdimm)
+   * - command history pointers of the monitor
+     - ``ard_cim_hist`` (``p_count``, ``p_count_range``, ``p_window``, ``p_advance``, ``p_entry``,
+       ``p_lost``)
+     - ``ard_cim_hist.sby`` ``h16``: 16 entries, 16-bit time stamps (the shipped size)
+     - ``abc pdr``
+     - 44 s
+     - the same checker in the monitor of every build
+   * - write queue's reserved slots: a partial write always gets its RMW read
+     - ``ard_rdq`` (``p_rsv_kept``, ``p_port_rsv``, ``p_rmw_slot``, ``p_scrub_slot``)
+     - ``ard_rdq.sby`` ``q4``, ``q8``: 4 and 8 entries (automotive-x8 shape)
+     - ``smtbmc yices``, k-induction depth 3
+     - 8, 19 s
+     - the same checker (64 entries at server-rdimm); RTL ``a_rsv_kept``, ``a_mnt_ins_ok``,
+       ``a_alloc_free``
+   * - reorder-buffer free list
+     - ``ard_port_freelist`` (``p_idx_range``, ``p_idx_free``, ``p_used``, ``p_avail``; its FIFO:
+       ``ard_sync_fifo_props``)
+     - ``ard_port_freelist.sby`` ``n4``, ``n8``: N 4 and 8 (8: the automotive-x8 reorder slots and
+       transactions)
+     - ``n4`` ``abc pdr``; ``n8`` ``smtbmc yices``, k-induction depth 3
+     - 12, 23 s
+     - the same checker (64 slots and transactions at server-rdimm); RTL ``a_alloc_free_idx``,
+       ``a_free_held``, ``a_fifo_room``
+
+Changes behind this table. The scheduler's checker now reads the credit count itself
+(``credit_r``, bound by name), so the proof shows the count in range and no read picked
+without a credit, besides the reads in flight. The read queue's ``a_rsv_kept`` compared a
+setting with itself in its ``$past`` term, so its exemption for a change of the reservations
+never applied; it now exempts the cycles from a change of ``rsv_rmw`` or ``rsv_scrub`` while
+the queue holds an entry until the queue is empty (the reservations then hold again), and
+the checker's ``p_port_rsv`` (a port read never takes a reserved entry) holds whatever the
+changes (only the settings' sum within the queue is required); ``p_rsv_kept``, ``p_rmw_slot``
+and ``p_scrub_slot`` keep the rule that the settings are not changed while an entry is held.
+The top-level test ``rsv_change`` (both configurations) rewrites both reservations every 50
+to 300 cycles under random traffic with partial writes, so the simulations reach the change
+path of both assertions; it fails unless at least 8 changes came with reads queued. The
+refresh checker gained the register range of the debt (``p_debt_range``).
+The free list's proof at N = 8 is a k-induction on lemmas in its wrapper: every FIFO entry
+(``o_count`` of them from the read pointer) holds a distinct index below the initial count
+that is not allocated, no index at or above the initial count is allocated, and the FIFO holds
+as many entries as there are free indices already handed out; with the checker's allocation
+map equal to the wrapper's, each index is exactly once allocated, not yet handed out or
+queued. The scheduler's credit proof also runs at 8- and 16-entry queues.
+Tried and not kept: the pull-in floor of the debt as an invariant (``debt_r >= -mode_max``)
+failed at step 11 (``abc pdr``): five mode changes in consecutive cycles, with stagger leads
+that differ from one change to the next, took the debt to -34 in 4x mode. The proof leaves
+the leads free; ``ard_refresh`` derives them from the rank's stagger and the modes, which the
+wrapper does not model, so whether the controller can reach that state is not analysed; the
+floor is checked per REF by ``p_pull_limit`` and outside mode changes by the RTL's
+``a_debt_steady``. The age matrix at N = 16 by ``smtbmc yices`` k-induction of depth 2 did not
+finish its induction step within 6 minutes (stopped), nor did the matrix at N = 64 elaborate
+(``read_slang``'s unroll limit); the free list at N = 64 by k-induction with the lemmas above
+did not finish its induction step within 10 minutes (stopped); the scheduler's credits at
+64-entry queues were not run (the attempt waited for a machine slot past its time limit).
 
 Mutation testing
 ================
@@ -1311,7 +1452,24 @@ timeout; the drawn term is the one tied low), M19 (the merge condition now also 
 failing exclusive write; the drawn weak-write term is the one removed), M27 (the column
 command's tRFC rule moved to the tail part of the rule chain) and M29 (the maintenance path
 moved to ``ard_dfi_seq_mnt``). An old text that is not in the tree is reported for its mutant
-and gives no result.
+and gives no result. At tree ``a797038`` every row's old text was found unchanged, once in its
+file, and each line was read in its context (the same statement in the same branch, so the
+same fault); the 26 rows whose line had moved since ``0f7438a`` carry their current line (the
+table's header lists the earlier lines), and no fault or text changed.
+
+Units of the draw. The 30 lines fall on the safety units as follows: decoder, 3 (M04, M07,
+M15: ``ard_ecc_dec``, ``ard_ecc_dec_chien``); monitor and recovery, 10 (M02, M06, M08, M09,
+M10, M11, M14, M16, M20, M27: ``ard_cim``, ``ard_cim_rec``, ``ard_cim_inj``,
+``ard_cim_tcopy``, ``ard_cim_check``); refresh, 1 (M13, the low-power acknowledge timeout
+output of ``ard_refresh``); supervisor, 4 (M03, M24: ``ard_safety``; M23:
+``ard_safety_tmo``; M29: ``ard_dfi_seq_mnt``); arbiter hazards, 2 (M19, the merge condition of
+a weak or failing exclusive write in ``ard_arb``; M26, the read-wait hazard of a write queued
+behind an older read in ``ard_wrq``). The draw has no line in scrub and error log
+(``rtl/scrub``) and none in the scheduler proper (``rtl/sched``): the nearest are M21 (the
+read queue's starvation flag, which the scheduler reads) and M30 (the timing engine's ACT
+load). The lines are drawn once, so these units stay without a mutant; the other 10 lines are
+in the ports (M12, M18, M25, M28), the registers (M01, M05), the write path (M17) and the write
+queue's RMW tracking (M22).
 
 Results: ``make mutants JOBS=2`` (``dv/mutants/run_mutants.py --build build/mutants --jobs 2``)
 run whole, through the machine's slot tool, on a clean working tree at commit
@@ -1339,6 +1497,21 @@ table with M28's result) and ``build/mutants`` removed first, closed with::
 
 and ``make mutants`` exited 0; its server-rdimm schema build took 1978 s (load average 11 to
 13), M21's figure was again 55.04 % (76.55 % without the fault).
+
+A third whole run, on the table restated at tree ``a797038`` (current lines, same faults) and
+the runner's two-step build (Verilator, then the C++ compile at the test builds' optimization
+levels): ``make mutants JOBS=2 PYTHON=/work/venv/bin/python`` through the machine's slot tool,
+on a clean working tree at commit ``b967ad6``, ``build/mutants`` removed first. It closed
+with::
+
+  mutants: 30 of 30 run: 30 killed, 0 survived, 0 waived, 0 equivalent, 0 not judged;
+  tree b967ad6 (clean); wall 35 min
+
+and ``make mutants`` exited 0. Every test of the table passed without its fault in the same
+schema build. Schema builds: automotive-x8 331 s (401 CPU s), ``ecc_dec`` 109 s, ``cim_pair``
+25 s, server-rdimm 1332 s (1654 CPU s); the longest mutant runs M22 (``bursts``, 81 s) and
+M21 (``perf_rw_crc``, 80 s). M21's figure on this tree: 27.56 % with the fault, 76.99 %
+without (target 75 %).
 
 server-ddr5 top level
 =====================
