@@ -1147,11 +1147,11 @@ block                   properties                                    proved at,
                         ``o_avail``, free only an allocated index
 ``ard_sched``           read-return credits: the reads in flight      one rank, Q-entry queues, Q 4,
                         (read commands, ``o_rq_issue_valid``, less    8, 16 (``make_cfg(1, 128, 32,
-                        credit returns) never exceed                  8, 1, Q, Q, 8, 8, 16)``), every
-                        ``RD_RET_CREDITS``, the one in ``o_col_cmd``  other input free; k-induction,
-                        included: no read without a credit, so the    depth 2, lemma: credit count
-                        count never goes below zero and every issued  plus reads in flight is the
-                        read has a place in the read return path;     pool
+                        credit returns) never exceed                  8, 1, Q, Q, 8, 8, 16)``),
+                        ``RD_RET_CREDITS``, the one in ``o_col_cmd``  every other input free;
+                        included: no read without a credit, so the    k-induction, depth 2, lemma:
+                        count never goes below zero and every issued  credit count plus reads in
+                        read has a place in the read return path;     flight is the pool
                         the read commands are the valid RD / RDA
                         column commands; the scheduler's own credit
                         count ``credit_r`` (bound by name) stays in
@@ -1281,8 +1281,9 @@ against the device model in ``refresh_mode`` and ``refresh_limit``).
 
 Not proved: ``ard_age_matrix`` (one and two inserts) at N = 16 (neither engine finished within
 5 minutes) and at the server-rdimm size of 64 (the simulations check them there); ``ard_rdq``
-at the server-rdimm queue size and ``ard_sched`` beyond 16-entry queues and one rank; the write queue's side of the RMW request
-(held until ready, one at a time) only by its own assertions; ``ard_cim_hist``'s row-command
+at the server-rdimm queue size and ``ard_sched`` beyond 16-entry queues and one rank; the
+write queue's side of the RMW request (held until ready, one at a time) only by its own
+assertions; ``ard_cim_hist``'s row-command
 and write-queue index fields of an entry (the model keeps valid, time stamp, blocked flag and
 kind). ``ard_port_freelist`` at N = 6 was proved once by ``abc pdr`` (10 minutes, left out
 of CI); N = 8 is proved in CI by k-induction on lemmas (below); N = 64 is not proved.
@@ -1364,14 +1365,30 @@ changes (only the settings' sum within the queue is required); ``p_rsv_kept``, `
 and ``p_scrub_slot`` keep the rule that the settings are not changed while an entry is held.
 The top-level test ``rsv_change`` (both configurations) rewrites both reservations every 50
 to 300 cycles under random traffic with partial writes, so the simulations reach the change
-path of both assertions; it fails unless at least 8 changes came with reads queued. The
-refresh checker gained the register range of the debt (``p_debt_range``).
+path of both assertions; it fails unless at least 8 changes came with reads queued. On tree
+``4f75d16`` it passed at automotive-x8 (13 changes, 12 with reads queued, 142 partial writes)
+and at server-rdimm (10 changes, 9 with reads queued, 273 partial writes). With the changed
+checkers bound, the automotive-x8 full list (89 runs) passed on that tree, and at server-rdimm
+``rsv_change``, ``sw_driver`` (seeds 1 and 2), ``fault_rdvalid``, ``rand_mix`` seed 1,
+``bursts``, ``war_hazard``, ``scrub_race``, ``refresh_sr_rmw`` and ``smoke`` seed 1 passed
+(``dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only <name>``); the
+server-rdimm and server-ddr5 full lists and the unit benches were not run on it. The refresh
+checker gained the register range of the debt (``p_debt_range``).
 The free list's proof at N = 8 is a k-induction on lemmas in its wrapper: every FIFO entry
 (``o_count`` of them from the read pointer) holds a distinct index below the initial count
 that is not allocated, no index at or above the initial count is allocated, and the FIFO holds
 as many entries as there are free indices already handed out; with the checker's allocation
 map equal to the wrapper's, each index is exactly once allocated, not yet handed out or
 queued. The scheduler's credit proof also runs at 8- and 16-entry queues.
+Planted faults for the changed proofs, on a scratch copy of ``rtl/`` and ``dv/formal/`` in the
+build folder (the product unchanged): ``ard_rdq`` with a port read admitted at F = R + S
+failed ``p_port_rsv`` (now without the unchanged-settings guard) at step 2; ``ard_port_freelist``
+at N = 8 with its initial count starting at 1 (index 0 never handed out) failed the lemma
+``l_fifo_count`` at step 2; the refresh debt range bounded at 30 instead of 60 was reached
+(``abc pdr`` reported the assertion at frame 8; the run was stopped before its trace was
+written), so the debt does climb towards the range's end when no REF is served. The scheduler with its credit count never
+decremented was not run (its run waited for a machine slot past the time for it).
+
 Tried and not kept: the pull-in floor of the debt as an invariant (``debt_r >= -mode_max``)
 failed at step 11 (``abc pdr``): five mode changes in consecutive cycles, with stagger leads
 that differ from one change to the next, took the debt to -34 in 4x mode. The proof leaves
