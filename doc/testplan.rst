@@ -1386,8 +1386,9 @@ failed ``p_port_rsv`` (now without the unchanged-settings guard) at step 2; ``ar
 at N = 8 with its initial count starting at 1 (index 0 never handed out) failed the lemma
 ``l_fifo_count`` at step 2; the refresh debt range bounded at 30 instead of 60 was reached
 (``abc pdr`` reported the assertion at frame 8; the run was stopped before its trace was
-written), so the debt does climb towards the range's end when no REF is served. The scheduler with its credit count never
-decremented was not run (its run waited for a machine slot past the time for it).
+written), so the debt does climb towards the range's end when no REF is served. The
+scheduler with its credit count never decremented was not run (its run waited for a machine
+slot past the time for it).
 
 Tried and not kept: the pull-in floor of the debt as an invariant (``debt_r >= -mode_max``)
 failed at step 11 (``abc pdr``): five mode changes in consecutive cycles, with stagger leads
