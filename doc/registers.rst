@@ -204,7 +204,7 @@ Line-address bit *i* (0..30) takes AXI address bit ``sel[i]``; a selector of 63 
    * - 0x100
      - AMAP_SEL0
      - RW
-     - 0x0C2CA248 / 0x0B289207
+     - 0x0C2CA248 / 0x0E34C2CA
      - line bits 0..4: bit 0 in [5:0], bit 1 in [11:6], .. bit 4 in [29:24]
    * - 0x104
      - AMAP_SEL1
@@ -896,8 +896,9 @@ DDR5 address map (d5_amap)
 ``ddr5_amap_cfg_t`` of ``ard_ddr5_pkg``, fields as in ``doc/units/ddr5.rst``, "Address map".
 The selector registers hold five 6-bit selectors each (line-address bit *i* = 5k + j in
 D5_AMAP_SEL\ *k* bits [6j+5:6j]); a selector of 40 or more gives 0. Reset: the default layout
-(subchannel = AXI bit 6, then column C10..C4 = AXI bits 13:7, bank group 16:14, bank 18:17, rank
-19, row R16..R0 36:20), no hashing, the 128 GiB window from address 0.
+(subchannel = AXI bit 6, then bank group = AXI bits 9:7, column C10..C4 16:10, bank 18:17,
+rank 19, row R16..R0 36:20), bank-group and bank hashing with the row (the masks below), no
+subchannel or rank hashing, the 128 GiB window from address 0.
 
 .. list-table::
    :header-rows: 1
@@ -911,12 +912,12 @@ D5_AMAP_SEL\ *k* bits [6j+5:6j]); a selector of 40 or more gives 0. Reset: the d
    * - 0xD00
      - D5_AMAP_SEL0
      - RW
-     - 0x0B289207
+     - 0x0E34C2CA
      - line bits 0..4: bit 0 in [5:0], .. bit 4 in [29:24]
    * - 0xD04
      - D5_AMAP_SEL1
      - RW
-     - 0x1655434C
+     - 0x1655440F
      - line bits 5..9: bit 5 in [5:0], .. bit 9 in [29:24]
    * - 0xD08
      - D5_AMAP_SEL2
@@ -936,7 +937,7 @@ D5_AMAP_SEL\ *k* bits [6j+5:6j]); a selector of 40 or more gives 0. Reset: the d
    * - 0xD14
      - D5_AMAP_SEL5
      - RW
-     - 0x1340F392
+     - 0x132481D2
      - line bits 25..29: bit 25 in [5:0], .. bit 29 in [29:24]
    * - 0xD18
      - D5_AMAP_SUBCH_SEL
@@ -951,27 +952,27 @@ D5_AMAP_SEL\ *k* bits [6j+5:6j]); a selector of 40 or more gives 0. Reset: the d
    * - 0xD20
      - D5_AMAP_BG_XOR0
      - RW
-     - 0x00000000
+     - 0x0000AAAA
      - [16:0] bg[0] ^= ^(row & mask)
    * - 0xD24
      - D5_AMAP_BG_XOR1
      - RW
-     - 0x00000000
+     - 0x00015555
      - [16:0] bg[1] ^= ^(row & mask)
    * - 0xD28
      - D5_AMAP_BG_XOR2
      - RW
-     - 0x00000000
+     - 0x00013333
      - [16:0] bg[2] ^= ^(row & mask)
    * - 0xD2C
      - D5_AMAP_BA_XOR0
      - RW
-     - 0x00000000
+     - 0x00015555
      - [16:0] ba[0] ^= ^(row & mask)
    * - 0xD30
      - D5_AMAP_BA_XOR1
      - RW
-     - 0x00000000
+     - 0x0000AAAA
      - [16:0] ba[1] ^= ^(row & mask)
    * - 0xD34
      - D5_AMAP_RANK_XOR

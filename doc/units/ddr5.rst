@@ -85,9 +85,9 @@ field               width   meaning (reset value)
                             (reset: 0, no hashing). A mask with bit 0 set cancels the selected
                             bit when ``subch_sel`` is 6
 ``bg_xor_mask[b]``  3 x 17  bg[b] ^= parity of (row AND mask), row = the selected R16..R0
-                            (reset: 0)
-``ba_xor_mask[b]``  2 x 17  ba[b] likewise (reset: 0)
-``rank_xor_mask``   1 x 17  rank likewise (reset: 0)
+                            (reset: 0x0AAAA, 0x15555, 0x13333 for b = 0, 1, 2)
+``ba_xor_mask[b]``  2 x 17  ba[b] likewise (reset: 0x15555, 0x0AAAA for b = 0, 1)
+``rank_xor_mask``   1 x 17  rank likewise (reset: 0, no rank hashing)
 ``win_base``,       20, 20  mapped window in 1 MiB units: ``win_base <= AXI[39:20] <=
 ``win_limit``               win_limit``; outside it the line is unmapped and the transaction
                             answers DECERR without DRAM access, as at DDR4 (reset: 0 and
@@ -95,12 +95,45 @@ field               width   meaning (reset value)
                             address 0)
 ==================  ======  ================================================================
 
-Default layout (the reset value): the line index is the AXI address divided by the line size
-(64 bytes: AXI bit 6 is line-index bit 0); subchannel = line-index bit 0 XOR the parity of
-(line index AND ``subch_xor_mask``), so with the reset mask 0 sequential lines alternate the
-subchannels; then from line-index bit 1 upward column C10..C4 (7 bits), bank group (3), bank
-(2), rank (1) and row R16..R0 (17), that is AXI bits 13:7, 16:14, 18:17, 19 and 36:20. The
-mapped line address has the layout of ``ddr5_line_addr_t``: half [31] = 0, subchannel [30],
+Default layout (the reset value). The line index is the AXI address divided by the line size
+(64 bytes: AXI bit 6 is line-index bit 0). Selected fields, from line-index bit 0 upward:
+
+==================  ===============  ==============
+field               line-index bits  AXI bits
+==================  ===============  ==============
+subchannel          0                6
+bank group BG2..0   3:1              9:7
+column C10..C4      10:4             16:10
+bank BA1..0         12:11            18:17
+rank                13               19
+row R16..R0         30:14            36:20
+==================  ===============  ==============
+
+The subchannel is line-index bit 0 XOR the parity of (line index AND ``subch_xor_mask``); with
+the reset mask 0 sequential lines alternate the subchannels, as before the bank hashing. Then,
+with R the selected row R16..R0 (R0 = line-index bit 14) and parity the XOR of the bits:
+
+* BG0 ^= parity(R AND 0x0AAAA) (the odd row bits R1, R3, .., R15),
+* BG1 ^= parity(R AND 0x15555) (the even row bits R0, R2, .., R16),
+* BG2 ^= parity(R AND 0x13333) (R0, R1, R4, R5, R8, R9, R12, R13, R16),
+* BA0 ^= parity(R AND 0x15555) (the even row bits),
+* BA1 ^= parity(R AND 0x0AAAA) (the odd row bits),
+* the rank is not hashed.
+
+Why this layout. The bank group sits right above the subchannel bit, so consecutive lines of
+one subchannel visit the eight bank groups in turn: BL16 column commands of a stream go to
+another bank group each (tCCD_S, and for writes the long tCCD_L_WR of one bank group is never
+on the path); the column follows, so a stream stays 128 lines in one row of each bank before
+it moves to the next bank, and rank and row sit on top. The XOR terms make streams whose
+addresses differ only in row bits (regions a power of two apart, such as four ports' regions
+16 MiB apart: row bits R4 and R5) use different banks at the same offset: a single row bit
+flips one bank bit and one or two bank-group bits, so four such streams at equal offsets use
+four different banks (BA XOR 0, 1, 2, 3) in four different bank groups (BG XOR 0, 6, 5, 3 for
+R4, R5 and both clear or set), in both subchannels. The three bank-group masks are linearly
+independent, so the eight bank groups are reached by the row offsets as well. For a given row
+the hashing permutes the banks of a rank, so the map stays a bijection of the mapped window.
+
+The mapped line address has the layout of ``ddr5_line_addr_t``: half [31] = 0, subchannel [30],
 rank [29], bank group [28:26], bank [25:24], row [23:7], column [6:0]; the byte parity of the
 line address is generated after the map. With one rank the rank bit selects nothing and the
 row follows the bank.
@@ -119,26 +152,31 @@ registers"); the DDR5 timing registers at ``REG_D5_TIM_BASE``.
 Verification: ``unit.amap5`` (``dv/unit/amap5``, seeds 1 to 4, and 5 to 8 in the full list)
 drives the map with ``ddr5_amap_default`` and compares every output (line address, byte parity,
 unmapped) with a reference written from this section (``amap5_ref``), not from the RTL:
-4,000 random addresses against the default layout computed straight from the line index, 20
-random subchannel hash masks, 50 runs of 256 sequential lines that must alternate the
-subchannels (and keep column, bank group and row within each pair), and 200 random register
-settings (any selector value including out-of-range ones, random hash masks and windows)
-against the reference's selector model, and addresses at and next to both window bounds of the
-default and of 199 random windows; the reset value itself is compared field by field with the
-reference's default. 76,005 checks per seed; seeds 1 to 8 pass (``dv/run_tests.py --only
-unit.amap5``). Planted faults, each in a copy of the module built with the bench and run on
-seed 1, all fail it: the subchannel hash without line-index bit 0 (13,208 errors), the window
-limit compare ``>`` made ``>=`` (151 errors; the bench without the window-edge addresses let
-it pass, which is why they were added) and a bank-group hash taking the bank masks (35,244
-errors).
+4,000 random addresses against the default layout computed straight from the line index (the
+hash terms as the list above states them, bit by bit of the row), 20 random subchannel hash
+masks, 50 runs of 256 sequential lines that must alternate the subchannels (and keep column,
+bank group and row within each pair), 50 runs of 16 lines from an even 16-line boundary that
+must reach all eight bank groups of each subchannel, with four streams 16 MiB apart at the
+run's start that must use four different banks and four different bank groups, and 200 random
+register settings (any selector value including out-of-range ones, random hash masks and
+windows) against the reference's selector model, and addresses at and next to both window
+bounds of the default and of 199 random windows; the reset value itself is compared field by
+field with the reference's default. 76,105 checks per seed; seeds 1 to 8 pass
+(``dv/run_tests.py --only unit.amap5``). Planted faults, each in a copy of the module built with
+the bench and run on seed 1, all failed it with the earlier default layout (column right above
+the subchannel bit, no bank hashing): the subchannel hash without line-index bit 0 (13,208
+errors), the window limit compare ``>`` made ``>=`` (151 errors; the bench without the
+window-edge addresses let it pass, which is why they were added) and a bank-group hash taking
+the bank masks (35,244 errors); they were not rerun with the present default.
 
 The C++ transaction model implements the default layout (``Ddr5Map``, DPI
 ``ard_model_ddr5_map``; ``doc/units/ddr5_model.rst``) in a form of its own: the subchannel is a
 programmable line-index bit XOR the hash parity, and the other line-index bits, with that bit
-taken out, give column, bank group, bank, rank and row in this order. With the reset values
-both give the same line address; the model does not follow the map's per-bit selectors, so a
-test that programs other selectors must program the model to match (the server-ddr5
-top-level tests run the reset map; ``doc/testplan.rst``, "server-ddr5 top level").
+taken out, give bank group, column, bank, rank and row in this order, then the bank fields are
+hashed with the row by the reset masks. With the reset values both give the same line address;
+the model does not follow the map's per-bit selectors, so a test that programs other selectors
+must program the model to match (the server-ddr5 top-level tests run the reset map;
+``doc/testplan.rst``, "server-ddr5 top level").
 
 Verification
 ------------

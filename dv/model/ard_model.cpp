@@ -429,12 +429,25 @@ Ddr5Map::Coord Ddr5Map::map(uint64_t axi_addr) const {
   // The remaining index bits, bit `sel` taken out.
   const uint64_t low = idx & ((uint64_t{1} << sel) - 1);
   const uint64_t rest = low | ((idx >> (sel + 1)) << sel);
-  c.col = static_cast<int>(rest & 0x7F);
-  c.bg = static_cast<int>((rest >> 7) & 0x7);
+  c.bg = static_cast<int>(rest & 0x7);
+  c.col = static_cast<int>((rest >> 3) & 0x7F);
   c.ba = static_cast<int>((rest >> 10) & 0x3);
   c.rank = static_cast<int>((rest >> 12) & 0x1);
   c.row = static_cast<uint32_t>((rest >> 13) & 0x1FFFF);
   c.mapped = (idx >> INDEX_W) == 0;
+  // Bank hashing with the row: each field bit flips by the parity of the row under its mask.
+  auto row_par = [&](uint32_t mask) {
+    uint32_t v = c.row & mask;
+    int p = 0;
+    while (v != 0) {
+      p ^= static_cast<int>(v & 1u);
+      v >>= 1;
+    }
+    return p;
+  };
+  for (int b = 0; b < 3; ++b) c.bg ^= row_par(bg_xor[b]) << b;
+  for (int b = 0; b < 2; ++b) c.ba ^= row_par(ba_xor[b]) << b;
+  c.rank ^= row_par(rank_xor);
   return c;
 }
 
@@ -1345,8 +1358,8 @@ int ard_model_ddr5_decode(const svBitVecVal* line, const svBitVecVal* check, int
 
 // Self-test of the DDR5 address map and two-codeword line, from the specification's rules:
 // sequential lines alternate subchannels by default; each coordinate field comes from the
-// index bits named on the units page; a hash mask flips the subchannel by the parity of its
-// bits; a moved select bit leaves the other fields in order; a clean line decodes clean; an x4
+// index bits named on the units page; single row bits flip the bank fields the page names; a
+// hash mask flips the subchannel by the parity of its bits; a moved select bit leaves the other fields in order; a clean line decodes clean; an x4
 // device error in one half is CE of that half; errors in both halves give CE; a poisoned line
 // is POISON; swapped halves and a line of the other subchannel are ADDR. Returns the number of
 // failed checks.
@@ -1362,7 +1375,11 @@ int ard_model_ddr5_line_selftest() {
   for (uint64_t i = 0; i < 64; ++i) {
     expect(m.map(i << 6).subch == static_cast<int>(i & 1), "sequential lines alternate");
   }
-  const uint64_t a = (uint64_t{0x5A} << 7) | (uint64_t{5} << 14) | (uint64_t{2} << 17) |
+  // Default layout: subchannel AXI bit 6, bank group 9:7, column 16:10, bank 18:17, rank 19,
+  // row 36:20. Row 0x1B3C5 has an even number of set bits under each of the three hash masks
+  // (odd bits 7, 9, 13, 15; even bits 0, 2, 6, 8, 12, 16; R0, R1, R4, R5, .. bits 0, 8, 9, 12,
+  // 13, 16), so it leaves the bank fields as selected.
+  const uint64_t a = (uint64_t{5} << 7) | (uint64_t{0x5A} << 10) | (uint64_t{2} << 17) |
                      (uint64_t{1} << 19) | (uint64_t{0x1B3C5} << 20) | (uint64_t{1} << 6);
   ard::Ddr5Map::Coord c = m.map(a);
   expect(c.subch == 1 && c.col == 0x5A && c.bg == 5 && c.ba == 2 && c.rank == 1 &&
@@ -1371,14 +1388,24 @@ int ard_model_ddr5_line_selftest() {
   expect(m.line_addr(a) == ((1u << 30) | (1u << 29) | (5u << 26) | (2u << 24) |
                             (0x1B3C5u << 7) | 0x5Au),
          "line address layout");
+  // Row R4 alone (even, and in the R0, R1, R4, R5 mask): BG1, BG2 and BA0 flip; R5 alone (odd,
+  // in that mask): BG0, BG2 and BA1 flip; the rank is not hashed.
+  const uint64_t a4 = (uint64_t{5} << 7) | (uint64_t{2} << 17) | (uint64_t{1} << 24);
+  c = m.map(a4);
+  expect(c.bg == 3 && c.ba == 3 && c.rank == 0 && c.row == 0x10, "bank hashing by row bit R4");
+  const uint64_t a5 = (uint64_t{5} << 7) | (uint64_t{2} << 17) | (uint64_t{1} << 25);
+  c = m.map(a5);
+  expect(c.bg == 0 && c.ba == 0 && c.rank == 0 && c.row == 0x20, "bank hashing by row bit R5");
   expect(!m.map(uint64_t{1} << (6 + ard::Ddr5Map::INDEX_W)).mapped, "address outside the map");
   m.hash = 0x00000300u;  // index bits 8 and 9
   expect(m.map(uint64_t{1} << (6 + 8)).subch == 1, "hash: one masked bit flips the subchannel");
   expect(m.map(uint64_t{3} << (6 + 8)).subch == 0, "hash: two masked bits cancel");
   m.hash = 0;
   m.sel = 3;
+  // Index bits 4..0 = 11111 with the select bit 3: the remaining bits 0..2 and 4 close up to
+  // 1111, bank group 7 and column 1.
   c = m.map((uint64_t{1} << (6 + 3)) | (uint64_t{0x7} << 6) | (uint64_t{1} << (6 + 4)));
-  expect(c.subch == 1 && c.col == 0xF, "moved select bit: the other bits close up");
+  expect(c.subch == 1 && c.bg == 7 && c.col == 1, "moved select bit: the other bits close up");
   // Two-codeword line.
   ard::Ddr5Codec d5;
   std::vector<uint8_t> line(64);

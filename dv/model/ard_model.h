@@ -151,12 +151,14 @@ class Ddr5Codec {
 // DDR5 address map (server-ddr5, doc/units/ddr5.rst, "Address map"): the line index is the AXI
 // address above the 64-byte line offset. The subchannel is line-index bit `sel` XOR the parity
 // of the line-index bits under `hash` (32 bits: index bits 31..0; default bit 0, no hashing).
-// The other index bits, from bit 0 upward with bit `sel` taken out, give column C10..C4 (7),
-// bank group (3), bank (2), rank (1) and row R16..R0 (17); higher bits are outside the map.
-// line_addr() packs the result in the layout of ddr5_line_addr_t (half bit 0).
+// The other index bits, from bit 0 upward with bit `sel` taken out, give bank group (3), column
+// C10..C4 (7), bank (2), rank (1) and row R16..R0 (17); higher bits are outside the map. Then
+// the bank fields are hashed with the row: bank-group bit b ^= parity(row & bg_xor[b]), bank
+// bit b ^= parity(row & ba_xor[b]), rank ^= parity(row & rank_xor) (defaults: the reset masks of
+// the page). line_addr() packs the result in the layout of ddr5_line_addr_t (half bit 0).
 struct Ddr5Map {
   static const int LINE_OFFS_W = 6;
-  static const int INDEX_W = 1 + 7 + 3 + 2 + 1 + 17;  // mapped line-index bits
+  static const int INDEX_W = 1 + 3 + 7 + 2 + 1 + 17;  // mapped line-index bits
   struct Coord {
     int subch = 0;
     int rank = 0;
@@ -168,6 +170,9 @@ struct Ddr5Map {
   };
   int sel = 0;
   uint32_t hash = 0;
+  uint32_t bg_xor[3] = {0x0AAAAu, 0x15555u, 0x13333u};
+  uint32_t ba_xor[2] = {0x15555u, 0x0AAAAu};
+  uint32_t rank_xor = 0;
   Coord map(uint64_t axi_addr) const;
   uint32_t line_addr(uint64_t axi_addr) const;
 };

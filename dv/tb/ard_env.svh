@@ -186,7 +186,7 @@ class ard_env;
     int unsigned pos;
     int unsigned row_bits;
     int unsigned rank_bits;
-    // server-ddr5: the reset map of the DDR5 page (subchannel = line-index bit 0, no hashing).
+    // server-ddr5: the reset map of the DDR5 page (subchannel = line-index bit 0, not hashed).
     if (ard_tb_cfg_pkg::TB_IS_DDR5) begin
       ard_model_pkg::ard_model_ddr5_set_map(0, 0);
       return;

@@ -54,9 +54,9 @@ class ard_test_ddr5_base extends ard_test_base;
     return env.ddr5.sc[c].n_rd;
   endfunction
 
-  // A line address of the same subchannel, other row and column, to borrow a codeword from.
+  // A line address of the same subchannel, other row and bank, to borrow a codeword from.
   function bit [39:0] other_line(bit [39:0] a);
-    return a ^ 40'h0_0150_0080;  // line-index bits 1 (column) and 14, 16 (row): same subchannel
+    return a ^ 40'h0_0150_0080;  // line-index bits 1 (bank group) and 14, 16, 18 (row)
   endfunction
 
 endclass

@@ -61,12 +61,12 @@ class ard_test_regs_ddr5 extends ard_test_base;
     end
     add(d5_regs, "D5_TIM_PREAMBLE", 12'hE6C, 32'h3, 32'h3);
     sel_reset = '{
-        32'h0B28_9207,
-        32'h1655_434C,
+        32'h0E34_C2CA,
+        32'h1655_440F,
         32'h1B69_9617,
         32'h207D_E75C,
         32'h1192_38A1,
-        32'h1340_F392
+        32'h1324_81D2
     };
     for (int k = 0; k < 6; k++) begin
       add(d5_regs, $sformatf("D5_AMAP_SEL%0d", k), A_D5_AMAP + 12'(4 * k), sel_reset[k],
@@ -74,12 +74,11 @@ class ard_test_regs_ddr5 extends ard_test_base;
     end
     add(d5_regs, "D5_AMAP_SUBCH_SEL", 12'hD18, 32'h6, 32'h3f);
     add(d5_regs, "D5_AMAP_SUBCH_XOR", 12'hD1C, 32'h0, 32'hffff_ffff);
-    for (int b = 0; b < 3; b++) begin
-      add(d5_regs, $sformatf("D5_AMAP_BG_XOR%0d", b), 12'hD20 + 12'(4 * b), 32'h0, 32'h1_ffff);
-    end
-    for (int b = 0; b < 2; b++) begin
-      add(d5_regs, $sformatf("D5_AMAP_BA_XOR%0d", b), 12'hD2C + 12'(4 * b), 32'h0, 32'h1_ffff);
-    end
+    add(d5_regs, "D5_AMAP_BG_XOR0", 12'hD20, 32'h0_aaaa, 32'h1_ffff);
+    add(d5_regs, "D5_AMAP_BG_XOR1", 12'hD24, 32'h1_5555, 32'h1_ffff);
+    add(d5_regs, "D5_AMAP_BG_XOR2", 12'hD28, 32'h1_3333, 32'h1_ffff);
+    add(d5_regs, "D5_AMAP_BA_XOR0", 12'hD2C, 32'h1_5555, 32'h1_ffff);
+    add(d5_regs, "D5_AMAP_BA_XOR1", 12'hD30, 32'h0_aaaa, 32'h1_ffff);
     add(d5_regs, "D5_AMAP_RANK_XOR", 12'hD34, 32'h0, 32'h1_ffff);
     add(d5_regs, "D5_AMAP_WIN_BASE", 12'hD38, 32'h0, 32'hf_ffff);
     add(d5_regs, "D5_AMAP_WIN_LIMIT", 12'hD3C, 32'h1_ffff, 32'hf_ffff);

@@ -293,11 +293,21 @@ package ard_ddr5_pkg;
     logic [DDR5_AMAP_WIN_W-1:0]                         win_limit;
   } ddr5_amap_cfg_t;
 
+  // Row-bit masks of the default bank hashing: the odd row bits, the even row bits, and the
+  // row bits R0, R1, R4, R5, .. (bit pairs two apart). Linearly independent, so that the row
+  // offsets of different streams reach all eight bank groups.
+  localparam logic [DDR5_CW_ROW_W-1:0] DDR5_AMAP_ROW_ODD = 17'h0AAAA;
+  localparam logic [DDR5_CW_ROW_W-1:0] DDR5_AMAP_ROW_EVEN = 17'h15555;
+  localparam logic [DDR5_CW_ROW_W-1:0] DDR5_AMAP_ROW_PAIRS = 17'h13333;
+
   // Reset value of the map: the subchannel is line-index bit 0 (sequential lines alternate
-  // subchannels, no hashing), then from line-index bit 1 upward column C10..C4, bank group,
-  // bank, rank and row R16..R0; no bank-group, bank or rank hashing; the window covers the
-  // mapped bits from address 0. With one rank the rank bit selects nothing (0) and the row
-  // follows the bank.
+  // subchannels, no subchannel hashing), then from line-index bit 1 upward bank group, column
+  // C10..C4, bank, rank and row R16..R0; BG0 ^= odd row bits, BG1 ^= even row bits, BG2 ^=
+  // row bits R0, R1, R4, R5, ..; BA0 ^= even row bits, BA1 ^= odd row bits; no rank hashing.
+  // Consecutive lines of a subchannel visit the bank groups in turn, and streams whose
+  // addresses differ in row bits only use different banks and bank groups at the same offset.
+  // The window covers the mapped bits from address 0. With one rank the rank bit selects
+  // nothing (0) and the row follows the bank.
   // verilator lint_off UNUSEDSIGNAL
   // (the default depends on the line size and the ranks of the configuration only)
   function automatic ddr5_amap_cfg_t ddr5_amap_default(input ddr5_cfg_t cfg);
@@ -310,12 +320,12 @@ package ard_ddr5_pkg;
     end
     c.subch_sel = DDR5_AMAP_SEL_W'(bit_pos);
     bit_pos++;
-    for (int i = 0; i < DDR5_CW_COL_W; i++) begin
-      c.sel[DDR5_CW_COL_LSB+i] = DDR5_AMAP_SEL_W'(bit_pos);
-      bit_pos++;
-    end
     for (int i = 0; i < DDR5_CW_BG_W; i++) begin
       c.sel[DDR5_CW_BG_LSB+i] = DDR5_AMAP_SEL_W'(bit_pos);
+      bit_pos++;
+    end
+    for (int i = 0; i < DDR5_CW_COL_W; i++) begin
+      c.sel[DDR5_CW_COL_LSB+i] = DDR5_AMAP_SEL_W'(bit_pos);
       bit_pos++;
     end
     for (int i = 0; i < DDR5_CW_BA_W; i++) begin
@@ -330,6 +340,11 @@ package ard_ddr5_pkg;
       c.sel[DDR5_CW_ROW_LSB+i] = DDR5_AMAP_SEL_W'(bit_pos);
       bit_pos++;
     end
+    c.bg_xor_mask[0] = DDR5_AMAP_ROW_ODD;
+    c.bg_xor_mask[1] = DDR5_AMAP_ROW_EVEN;
+    c.bg_xor_mask[2] = DDR5_AMAP_ROW_PAIRS;
+    c.ba_xor_mask[0] = DDR5_AMAP_ROW_EVEN;
+    c.ba_xor_mask[1] = DDR5_AMAP_ROW_ODD;
     c.win_base  = '0;
     c.win_limit = DDR5_AMAP_WIN_W'((64'd1 << (bit_pos - 20)) - 1);
     return c;

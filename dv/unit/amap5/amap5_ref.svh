@@ -2,9 +2,11 @@
 // A setting holds its own copy of the map fields (selectors, hash masks, window); map() gives
 // the 32-bit line address, its byte parity and the unmapped flag of an AXI address, and
 // default_line() gives the default layout directly from the line index: subchannel = line
-// index bit 0 XOR ^(line index & hash mask), then from line index bit 1 upward column C10..C4
-// (7), bank group (3), bank (2), rank (1), row R16..R0 (17); line address fields: half [31] = 0,
-// subchannel [30], rank [29], bank group [28:26], bank [25:24], row [23:7], column [6:0].
+// index bit 0 XOR ^(line index & hash mask), then from line index bit 1 upward bank group (3),
+// column C10..C4 (7), bank (2), rank (1), row R16..R0 (17); then BG0 ^= odd row bits, BG1 ^=
+// even row bits, BG2 ^= row bits R0, R1, R4, R5, .. (0x13333), BA0 ^= even, BA1 ^= odd row
+// bits, rank not hashed; line address fields: half [31] = 0, subchannel [30], rank [29], bank
+// group [28:26], bank [25:24], row [23:7], column [6:0].
 class amap5_ref;
   localparam int AddrW = 40;
   localparam int LineBytesLog2 = 6;  // 64-byte line
@@ -28,14 +30,14 @@ class amap5_ref;
     pos       = LineBytesLog2;
     subch_sel = pos;
     pos++;
-    for (int i = 0; i < 7; i++) sel[i] = pos++;  // column [6:0]
     for (int i = 0; i < 3; i++) sel[26+i] = pos++;  // bank group [28:26]
+    for (int i = 0; i < 7; i++) sel[i] = pos++;  // column [6:0]
     for (int i = 0; i < 2; i++) sel[24+i] = pos++;  // bank [25:24]
     sel[29] = pos++;  // rank [29]
     for (int i = 0; i < 17; i++) sel[7+i] = pos++;  // row [23:7]
     subch_mask = '0;
-    foreach (bg_mask[b]) bg_mask[b] = '0;
-    foreach (ba_mask[b]) ba_mask[b] = '0;
+    bg_mask   = '{17'h0AAAA, 17'h15555, 17'h13333};
+    ba_mask   = '{17'h15555, 17'h0AAAA};
     rank_mask = '0;
     win_base  = '0;
     win_limit = 20'((1 << (pos - 20)) - 1);  // 2**37 bytes mapped from address 0
@@ -92,14 +94,28 @@ class amap5_ref;
   static function bit [31:0] default_line(input bit [AddrW-1:0] addr, input bit [31:0] mask);
     bit [31:0] li;
     bit [31:0] line;
+    bit [16:0] row;
+    bit [ 2:0] bg;
+    bit [ 1:0] ba;
     li          = line_index(addr);
+    row         = li[30:14];
+    bg          = li[3:1];
+    ba          = li[12:11];
+    // Odd row bits R1, R3, ..: bits 1, 3, .. of the row; even: R0, R2, ..; pairs R0, R1, R4, R5.
+    for (int i = 0; i < 17; i++) begin
+      if (i % 2 == 1) bg[0] ^= row[i];
+      if (i % 2 == 0) bg[1] ^= row[i];
+      if (i % 4 < 2) bg[2] ^= row[i];
+      if (i % 2 == 0) ba[0] ^= row[i];
+      if (i % 2 == 1) ba[1] ^= row[i];
+    end
     line        = '0;
     line[30]    = li[0] ^ (^(li & mask));
-    line[6:0]   = li[7:1];
-    line[28:26] = li[10:8];
-    line[25:24] = li[12:11];
+    line[28:26] = bg;
+    line[6:0]   = li[10:4];
+    line[25:24] = ba;
     line[29]    = li[13];
-    line[23:7]  = li[30:14];
+    line[23:7]  = row;
     return line;
   endfunction
 

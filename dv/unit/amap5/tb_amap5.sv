@@ -2,9 +2,11 @@
 // reference amap5_ref, written from the specification. Checks: the reset value of the map
 // registers (ard_ddr5_pkg::ddr5_amap_default) gives the default layout of the text for random
 // addresses, with and without a subchannel hash mask; runs of sequential lines alternate the
-// subchannels under the default; random register settings (any selector, masks and window)
-// against the reference's selector model; addresses at and next to both window bounds. Line
-// address, byte parity and the unmapped flag are compared on every address.
+// subchannels under the default; a run of 16 lines reaches every bank group of both
+// subchannels and four streams 16 MiB apart reach four banks and bank groups; random register
+// settings (any selector, masks and window) against the reference's selector model; addresses
+// at and next to both window bounds. Line address, byte parity and the unmapped flag are
+// compared on every address.
 // Plusarg +SEED=<n>. Prints TEST PASSED or TEST FAILED.
 `timescale 1ns / 1ps
 module tb_amap5;
@@ -199,6 +201,55 @@ module tb_amap5;
     end
   endtask
 
+  // The properties the specification gives the default layout for streams: from an even line,
+  // the 16 lines of one run put their 8 lines of each subchannel into 8 different bank groups;
+  // four streams 16 MiB apart (row bits R4 and R5) at the same offset use four different banks
+  // and four different bank groups, on the same subchannel.
+  task automatic test_streams();
+    bit [AXI_ADDR_W-1:0] base;
+    bit [7:0]            bg_seen[2];
+    bit [3:0]            ba_seen;
+    bit [7:0]            bg4_seen;
+    amap = ddr5_amap_default(CFG);
+    for (int r = 0; r < SeqRuns; r++) begin
+      base        = rand_addr(1'b1);
+      base[9:0]   = '0;  // a run of 16 lines from line-index bits 3:0 = 0
+      base[36:26] = $urandom_range(1) ? base[36:26] : '0;  // low and high row offsets
+      base[25:24] = '0;  // the region of port 0
+      bg_seen     = '{default: '0};
+      for (int k = 0; k < 16; k++) begin
+        apply(base + AXI_ADDR_W'(k * 64));
+        bg_seen[line.subch][line.bg] = 1'b1;
+      end
+      checks++;
+      if ((bg_seen[0] !== 8'hFF) || (bg_seen[1] !== 8'hFF)) begin
+        errors++;
+        if (errors <= 10)
+          $display(
+              "tb_amap5: a run of 16 lines at %h reaches bank groups %b / %b",
+              base,
+              bg_seen[0],
+              bg_seen[1]
+          );
+      end
+      ba_seen  = '0;
+      bg4_seen = '0;
+      for (int p = 0; p < 4; p++) begin
+        apply(base + AXI_ADDR_W'(p) * AXI_ADDR_W'(40'h100_0000));
+        ba_seen[line.ba]  = 1'b1;
+        bg4_seen[line.bg] = 1'b1;
+      end
+      checks++;
+      if ((ba_seen !== 4'hF) || ($countones(bg4_seen) != 4)) begin
+        errors++;
+        if (errors <= 10)
+          $display(
+              "tb_amap5: four streams at %h reach banks %b, bank groups %b", base, ba_seen, bg4_seen
+          );
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("tb_amap5: seed %0d", seed);
@@ -213,6 +264,7 @@ module tb_amap5;
     test_default_regs();
     test_default_hash();
     test_sequential();
+    test_streams();
     test_window_edges();
     test_random_settings();
     $display("tb_amap5: %0d checks, %0d errors", checks, errors);
