@@ -10,12 +10,17 @@ class ddr5m_cpp_check;
   typedef bit [16*40-1:0] burst_t;
 
   // The map of the units page: subchannel = index bit sel XOR parity(index[31:0] & hash); the
-  // other index bits close up and give C10..C4, BG, BA, rank, row.
+  // other index bits close up and give BG, C10..C4, BA, rank, row; then BG0 ^= parity of the
+  // odd row bits, BG1 of the even ones, BG2 of R0, R1, R4, R5, ..; BA0 of the even row bits,
+  // BA1 of the odd ones; the rank is not hashed.
   static function longint ref_map(longint unsigned axi, int sel, bit [31:0] hash);
     longint unsigned idx;
     longint unsigned rest;
     bit              sc;
     int              j;
+    bit        [2:0] bg;
+    bit        [1:0] ba;
+    bit       [16:0] row;
     idx = axi >> 6;
     if ((idx >> 31) != 0) return -1;
     sc   = idx[sel] ^ (^(idx[31:0] & hash));
@@ -26,7 +31,20 @@ class ddr5m_cpp_check;
       rest[j] = idx[i];
       j++;
     end
-    return longint'({sc, rest[12], rest[9:7], rest[11:10], rest[29:13], rest[6:0]});
+    bg  = rest[2:0];
+    ba  = rest[11:10];
+    row = rest[29:13];
+    for (int i = 0; i < 17; i++) begin
+      if (i % 2 == 1) begin
+        bg[0] ^= row[i];
+        ba[1] ^= row[i];
+      end else begin
+        bg[1] ^= row[i];
+        ba[0] ^= row[i];
+      end
+      if (i % 4 < 2) bg[2] ^= row[i];
+    end
+    return longint'({sc, rest[12], bg, ba, row, rest[9:3]});
   endfunction
 
   static function burst_t to_burst(bit [511:0] line, bit [127:0] chk);
