@@ -1400,6 +1400,25 @@ test               what it checks; pass criteria (besides no scoreboard, storage
                    subchannels over a window of at least 20,000 cycles opened 2,000 cycles
                    after the first data phase; line ``PERF seq_read_util_ddr5``; target
                    >= 90 % (architecture page, server-ddr5 targets)
+``ddr5_perf_       random line reads over two ranks: single-line reads from all four ports (16
+rand2r``           outstanding each) at uniform random lines of the 128 GiB map, from a pool of
+                   16,384 preloaded lines of both ranks (each rank at least a third of the
+                   pool, else the test fails); valid only with a row-hit rate 1 - ACT / RD
+                   (device models, window) below 10 % (else the test fails); line ``PERF
+                   rand_read_2rank_util_ddr5``; target >= 50 %
+``ddr5_perf_rw``   2:1 read/write mix (INCR 8 x 32 B, full strobes, sequential read and write
+                   regions per port) without write CRC: DDR5 write CRC is not built in this
+                   release, so the figure has neither its beats nor its bus time; line ``PERF
+                   rw_2to1_util_ddr5``; target >= 75 % (the architecture page's figure is
+                   with write CRC; it is measured again once write CRC is built)
+``ddr5_perf_       idle row-hit read on port 0 with the open-page policy: AR handshake to the
+idle_lat``         first R beat less the PHY read latency (the RD's first DFI phase to the
+                   first read-valid phase, both from the DFI: ``ard_ddr5_decode`` on the CA
+                   bus), in cycles rounded up, the best of the reads among four that ran
+                   without an ACT (at least two); target <= 13 (line ``PERF
+                   idle_rowhit_read_latency_ddr5``); then one x4 device flipped on all 16 beats
+                   of a read (both codewords CE by the C++ model), answered OKAY with the data:
+                   target <= 21, 8 more (line ``PERF corrected_read_latency_ddr5``)
 =================  ==========================================================================
 
 CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) as well

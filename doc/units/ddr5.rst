@@ -271,3 +271,33 @@ port                        width                                      meaning
 The data bits follow ``ard_dfi5_if``: bit (2p + b) * 40 + pin is beat 2p + b of pin ``pin``
 (DQ0..DQ31, then CB0..CB7) on phase p; a line's beats 0-7 are in the first controller cycle
 of its burst and beats 8-15 in the second.
+
+Performance at server-ddr5
+--------------------------
+
+The architecture page's targets at server-ddr5 ("Next release: DDR5 with two subchannels and
+same-bank refresh") are measured by four top-level tests (``doc/testplan.rst``, "server-ddr5
+top level"), each printing its figure as a ``PERF`` line and failing when it misses:
+``ddr5_perf_seq`` (sequential reads from four ports, >= 90 %), ``ddr5_perf_rand2r`` (random
+line reads over two ranks under 10 % row hits, >= 50 %), ``ddr5_perf_rw`` (2:1 read/write mix,
+>= 75 %; without write CRC, which DDR5 does not have in this release) and
+``ddr5_perf_idle_lat`` (idle row-hit clean read <= 13 cycles beyond the PHY read latency, a
+corrected line <= 21). Utilization is data phases of both subchannels over 2 x 4 phases per
+cycle of the window (``ard_perf5_mon``), with the test plan's DDR5-3200 timing set and refresh
+on (REFab; same-bank refresh is not built). The common frame (``ard_test_ddr5_perf_base``)
+also prints the device models' ACT, PRE, RD, WR and REF counts of the window per subchannel;
+``+D5TRACE=<n>`` makes the device models print every command of the window's first *n*
+cycles, for the analysis of a figure.
+
+What bounds the figures (from the timing set, not measured): a BL16 line takes 8 nCK (two
+cycles) of its subchannel's data bus, and tCCD_S = tCCD_L = 8 nCK for reads at DDR5-3200, so
+reads of one subchannel may follow every two cycles on the same phase, in any bank group; a
+rank switch between reads adds 3 nCK (tRTR 2 and the read preamble); from command to command
+a write-to-read turn takes 36 nCK in another bank group (CWL + 8 + tWTR_S) and 48 in the same
+one, a read-to-write turn 16 nCK, and same-bank-group writes are 32 nCK apart (tCCD_L_WR). All-bank refresh every tREFI
+(6,240 nCK, 1,560 cycles) keeps its rank for tRFC (472 nCK, 118 cycles), plus the precharge
+before and the activates after it: with the four sequential streams of ``ddr5_perf_seq`` in
+one rank (the 8,192 lines of a port's stream lie inside line-index bits 12:0, below the rank
+bit), this alone takes about 8 % of the cycles, so the sequential figure has little margin to
+90 % beyond the refresh; the DDR4 figure at server-rdimm pays less (tREFI 3,120 cycles,
+postponement up to 8 over a 20,000-cycle window).

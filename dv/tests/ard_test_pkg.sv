@@ -107,7 +107,12 @@ package ard_test_pkg;
   `include "ard_test_ddr5_dev_fault.svh"
   `include "ard_test_ddr5_addr_half.svh"
   `include "ard_test_ddr5_swap.svh"
+  `include "ard_test_ddr5_perf_base.svh"
+  `include "ard_test_ddr5_perf_lat_mon.svh"
   `include "ard_test_ddr5_perf_seq.svh"
+  `include "ard_test_ddr5_perf_rand2r.svh"
+  `include "ard_test_ddr5_perf_rw.svh"
+  `include "ard_test_ddr5_perf_idle_lat.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -145,6 +150,18 @@ package ard_test_pkg;
       end
       "ddr5_perf_seq": begin
         ard_test_ddr5_perf_seq t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_perf_rand2r": begin
+        ard_test_ddr5_perf_rand2r t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_perf_rw": begin
+        ard_test_ddr5_perf_rw t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_perf_idle_lat": begin
+        ard_test_ddr5_perf_idle_lat t = new(env, name, seed);
         return t;
       end
       "clocks": begin
