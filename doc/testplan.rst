@@ -1422,7 +1422,12 @@ idle_lat``         first R beat less the PHY read latency (the RD's first DFI ph
 =================  ==========================================================================
 
 CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) as well
-(``dv/tests/top_tests.txt``).
+(``dv/tests/top_tests.txt``). The four ``ddr5_perf_*`` tests share ``ard_test_ddr5_perf_base``
+(the window on ``ard_perf5_mon``, the device models' ACT, PRE, RD, WR and REF counts of the
+window per subchannel, ``+D5TRACE=<n>`` for a command trace); their measured figures, the
+command and the tree are on the DDR5 page (``doc/units/ddr5.rst``, "Performance at
+server-ddr5"): ``ddr5_perf_seq`` 92.92 %, ``ddr5_perf_rand2r`` 82.14 %, ``ddr5_perf_idle_lat``
+12 and 20 cycles (met), ``ddr5_perf_rw`` 72.22 % (missed, listed in the known issues).
 
 Cover points of server-ddr5, each reached by the directed cases above and printed by the test
 (``ddr5_dev_fault:``, ``ddr5_addr_half:``, ``ddr5_swap:`` lines) and by the scoreboard's

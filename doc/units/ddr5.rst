@@ -301,3 +301,41 @@ one rank (the 8,192 lines of a port's stream lie inside line-index bits 12:0, be
 bit), this alone takes about 8 % of the cycles, so the sequential figure has little margin to
 90 % beyond the refresh; the DDR4 figure at server-rdimm pays less (tREFI 3,120 cycles,
 postponement up to 8 over a 20,000-cycle window).
+
+Measured (``dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
+top.server_ddr5.ddr5_perf``, the files of tree ``ef69925``, seed 1, windows of 20,022 to 20,163
+cycles):
+
+=============================  ========  ===============  =====================================
+figure                         target    measured         device-model counts of the window
+=============================  ========  ===============  =====================================
+``seq_read_util_ddr5``         >= 90 %   92.92 % (met)    per subchannel about 9,360 ACT,
+                                                          9,330 RD, 22 REF: nearly every read
+                                                          opens its row (RDA)
+``rand_read_2rank_util_ddr5``  >= 50 %   82.14 % (met)    8,396 / 8,182 ACT, 8,325 / 8,122 RD;
+                                                          pool 8,254 lines of rank 0, 8,130 of
+                                                          rank 1
+``rw_2to1_util_ddr5``          >= 75 %   72.22 %          subchannel 0: 8,078 ACT, 1,493 PRE,
+                               (no CRC)  (missed)         4,822 RD, 2,461 WR
+``idle_rowhit_read_latency_``  <= 13     12 cycles (met)  11.90 cycles on all four reads (AR to
+``ddr5``                                                  RD 6.2 to 6.8, PHY 6.5, first valid to
+                                                          first R 5.1 to 5.7)
+``corrected_read_latency_``    <= 21     20 cycles (met)  19.90 cycles, 8.00 more than clean;
+``ddr5``                                                  the C++ model's class CE
+=============================  ========  ===============  =====================================
+
+With the earlier default map (no bank hashing, column above the subchannel bit) the
+sequential figure was 53.79 %, the four ports' streams meeting in the same banks on other rows.
+A command trace of the first 4,000 window cycles (``+D5TRACE=4000``, same binary): in
+``ddr5_perf_seq`` every read of a subchannel followed the previous one by 8 nCK (1,999 of 1,999
+gaps), each an RDA after its own ACT, so the streams run at the ACT rate that tFAW allows (one
+ACT per burst per rank) with no slack; the figure's 7 % loss is the refresh of the rank that
+holds the streams, outside the traced cycles. In ``ddr5_perf_rw`` 1,281 of 1,536 column
+commands of subchannel 0 followed at 8 nCK; of the 3,714 nCK lost, 1,117 are read/write turns,
+304 refresh, 228 same-bank-group writes and about 2,065 gaps between commands of one direction
+in other bank groups, where ACT (every access closes its row) and conflict PREs hold the column
+command. The adaptive page policy keeps no row open for these streams; a likely cause, not
+traced in the scheduler: the next access to a bank comes about 16 cycles after the previous one
+(eight lines of a subchannel between two visits of one bank), when no hit to the bank is
+pending yet, so the policy closes the row. Not done: a DDR5 page-policy change in the
+scheduler, and the measurement with the arbiter's per-channel flow control.
