@@ -85,9 +85,9 @@ field               width   meaning (reset value)
                             (reset: 0, no hashing). A mask with bit 0 set cancels the selected
                             bit when ``subch_sel`` is 6
 ``bg_xor_mask[b]``  3 x 17  bg[b] ^= parity of (row AND mask), row = the selected R16..R0
-                            (reset: 0)
-``ba_xor_mask[b]``  2 x 17  ba[b] likewise (reset: 0)
-``rank_xor_mask``   1 x 17  rank likewise (reset: 0)
+                            (reset: 0x0AAAA, 0x15555, 0x13333 for b = 0, 1, 2)
+``ba_xor_mask[b]``  2 x 17  ba[b] likewise (reset: 0x15555, 0x0AAAA for b = 0, 1)
+``rank_xor_mask``   1 x 17  rank likewise (reset: 0, no rank hashing)
 ``win_base``,       20, 20  mapped window in 1 MiB units: ``win_base <= AXI[39:20] <=
 ``win_limit``               win_limit``; outside it the line is unmapped and the transaction
                             answers DECERR without DRAM access, as at DDR4 (reset: 0 and
@@ -95,12 +95,45 @@ field               width   meaning (reset value)
                             address 0)
 ==================  ======  ================================================================
 
-Default layout (the reset value): the line index is the AXI address divided by the line size
-(64 bytes: AXI bit 6 is line-index bit 0); subchannel = line-index bit 0 XOR the parity of
-(line index AND ``subch_xor_mask``), so with the reset mask 0 sequential lines alternate the
-subchannels; then from line-index bit 1 upward column C10..C4 (7 bits), bank group (3), bank
-(2), rank (1) and row R16..R0 (17), that is AXI bits 13:7, 16:14, 18:17, 19 and 36:20. The
-mapped line address has the layout of ``ddr5_line_addr_t``: half [31] = 0, subchannel [30],
+Default layout (the reset value). The line index is the AXI address divided by the line size
+(64 bytes: AXI bit 6 is line-index bit 0). Selected fields, from line-index bit 0 upward:
+
+==================  ===============  ==============
+field               line-index bits  AXI bits
+==================  ===============  ==============
+subchannel          0                6
+bank group BG2..0   3:1              9:7
+column C10..C4      10:4             16:10
+bank BA1..0         12:11            18:17
+rank                13               19
+row R16..R0         30:14            36:20
+==================  ===============  ==============
+
+The subchannel is line-index bit 0 XOR the parity of (line index AND ``subch_xor_mask``); with
+the reset mask 0 sequential lines alternate the subchannels, as before the bank hashing. Then,
+with R the selected row R16..R0 (R0 = line-index bit 14) and parity the XOR of the bits:
+
+* BG0 ^= parity(R AND 0x0AAAA) (the odd row bits R1, R3, .., R15),
+* BG1 ^= parity(R AND 0x15555) (the even row bits R0, R2, .., R16),
+* BG2 ^= parity(R AND 0x13333) (R0, R1, R4, R5, R8, R9, R12, R13, R16),
+* BA0 ^= parity(R AND 0x15555) (the even row bits),
+* BA1 ^= parity(R AND 0x0AAAA) (the odd row bits),
+* the rank is not hashed.
+
+Why this layout. The bank group sits right above the subchannel bit, so consecutive lines of
+one subchannel visit the eight bank groups in turn: BL16 column commands of a stream go to
+another bank group each (tCCD_S, and for writes the long tCCD_L_WR of one bank group is never
+on the path); the column follows, so a stream stays 128 lines in one row of each bank before
+it moves to the next bank, and rank and row sit on top. The XOR terms make streams whose
+addresses differ only in row bits (regions a power of two apart, such as four ports' regions
+16 MiB apart: row bits R4 and R5) use different banks at the same offset: a single row bit
+flips one bank bit and one or two bank-group bits, so four such streams at equal offsets use
+four different banks (BA XOR 0, 1, 2, 3) in four different bank groups (BG XOR 0, 6, 5, 3 for
+R4, R5 and both clear or set), in both subchannels. The three bank-group masks are linearly
+independent, so the eight bank groups are reached by the row offsets as well. For a given row
+the hashing permutes the banks of a rank, so the map stays a bijection of the mapped window.
+
+The mapped line address has the layout of ``ddr5_line_addr_t``: half [31] = 0, subchannel [30],
 rank [29], bank group [28:26], bank [25:24], row [23:7], column [6:0]; the byte parity of the
 line address is generated after the map. With one rank the rank bit selects nothing and the
 row follows the bank.
@@ -119,26 +152,31 @@ registers"); the DDR5 timing registers at ``REG_D5_TIM_BASE``.
 Verification: ``unit.amap5`` (``dv/unit/amap5``, seeds 1 to 4, and 5 to 8 in the full list)
 drives the map with ``ddr5_amap_default`` and compares every output (line address, byte parity,
 unmapped) with a reference written from this section (``amap5_ref``), not from the RTL:
-4,000 random addresses against the default layout computed straight from the line index, 20
-random subchannel hash masks, 50 runs of 256 sequential lines that must alternate the
-subchannels (and keep column, bank group and row within each pair), and 200 random register
-settings (any selector value including out-of-range ones, random hash masks and windows)
-against the reference's selector model, and addresses at and next to both window bounds of the
-default and of 199 random windows; the reset value itself is compared field by field with the
-reference's default. 76,005 checks per seed; seeds 1 to 8 pass (``dv/run_tests.py --only
-unit.amap5``). Planted faults, each in a copy of the module built with the bench and run on
-seed 1, all fail it: the subchannel hash without line-index bit 0 (13,208 errors), the window
-limit compare ``>`` made ``>=`` (151 errors; the bench without the window-edge addresses let
-it pass, which is why they were added) and a bank-group hash taking the bank masks (35,244
-errors).
+4,000 random addresses against the default layout computed straight from the line index (the
+hash terms as the list above states them, bit by bit of the row), 20 random subchannel hash
+masks, 50 runs of 256 sequential lines that must alternate the subchannels (and keep column,
+bank group and row within each pair), 50 runs of 16 lines from an even 16-line boundary that
+must reach all eight bank groups of each subchannel, with four streams 16 MiB apart at the
+run's start that must use four different banks and four different bank groups, and 200 random
+register settings (any selector value including out-of-range ones, random hash masks and
+windows) against the reference's selector model, and addresses at and next to both window
+bounds of the default and of 199 random windows; the reset value itself is compared field by
+field with the reference's default. 76,105 checks per seed; seeds 1 to 8 pass
+(``dv/run_tests.py --only unit.amap5``). Planted faults, each in a copy of the module built with
+the bench and run on seed 1, all failed it with the earlier default layout (column right above
+the subchannel bit, no bank hashing): the subchannel hash without line-index bit 0 (13,208
+errors), the window limit compare ``>`` made ``>=`` (151 errors; the bench without the
+window-edge addresses let it pass, which is why they were added) and a bank-group hash taking
+the bank masks (35,244 errors); they were not rerun with the present default.
 
 The C++ transaction model implements the default layout (``Ddr5Map``, DPI
 ``ard_model_ddr5_map``; ``doc/units/ddr5_model.rst``) in a form of its own: the subchannel is a
 programmable line-index bit XOR the hash parity, and the other line-index bits, with that bit
-taken out, give column, bank group, bank, rank and row in this order. With the reset values
-both give the same line address; the model does not follow the map's per-bit selectors, so a
-test that programs other selectors must program the model to match (the server-ddr5
-top-level tests run the reset map; ``doc/testplan.rst``, "server-ddr5 top level").
+taken out, give bank group, column, bank, rank and row in this order, then the bank fields are
+hashed with the row by the reset masks. With the reset values both give the same line address;
+the model does not follow the map's per-bit selectors, so a test that programs other selectors
+must program the model to match (the server-ddr5 top-level tests run the reset map;
+``doc/testplan.rst``, "server-ddr5 top level").
 
 Verification
 ------------
@@ -233,3 +271,71 @@ port                        width                                      meaning
 The data bits follow ``ard_dfi5_if``: bit (2p + b) * 40 + pin is beat 2p + b of pin ``pin``
 (DQ0..DQ31, then CB0..CB7) on phase p; a line's beats 0-7 are in the first controller cycle
 of its burst and beats 8-15 in the second.
+
+Performance at server-ddr5
+--------------------------
+
+The architecture page's targets at server-ddr5 ("Next release: DDR5 with two subchannels and
+same-bank refresh") are measured by four top-level tests (``doc/testplan.rst``, "server-ddr5
+top level"), each printing its figure as a ``PERF`` line and failing when it misses:
+``ddr5_perf_seq`` (sequential reads from four ports, >= 90 %), ``ddr5_perf_rand2r`` (random
+line reads over two ranks under 10 % row hits, >= 50 %), ``ddr5_perf_rw`` (2:1 read/write mix,
+>= 75 %; without write CRC, which DDR5 does not have in this release) and
+``ddr5_perf_idle_lat`` (idle row-hit clean read <= 13 cycles beyond the PHY read latency, a
+corrected line <= 21). Utilization is data phases of both subchannels over 2 x 4 phases per
+cycle of the window (``ard_perf5_mon``), with the test plan's DDR5-3200 timing set and refresh
+on (REFab; same-bank refresh is not built). The common frame (``ard_test_ddr5_perf_base``)
+also prints the device models' ACT, PRE, RD, WR and REF counts of the window per subchannel;
+``+D5TRACE=<n>`` makes the device models print every command of the window's first *n*
+cycles, for the analysis of a figure.
+
+What bounds the figures (from the timing set, not measured): a BL16 line takes 8 nCK (two
+cycles) of its subchannel's data bus, and tCCD_S = tCCD_L = 8 nCK for reads at DDR5-3200, so
+reads of one subchannel may follow every two cycles on the same phase, in any bank group; a
+rank switch between reads adds 3 nCK (tRTR 2 and the read preamble); from command to command
+a write-to-read turn takes 36 nCK in another bank group (CWL + 8 + tWTR_S) and 48 in the same
+one, a read-to-write turn 16 nCK, and same-bank-group writes are 32 nCK apart (tCCD_L_WR). All-bank refresh every tREFI
+(6,240 nCK, 1,560 cycles) keeps its rank for tRFC (472 nCK, 118 cycles), plus the precharge
+before and the activates after it: with the four sequential streams of ``ddr5_perf_seq`` in
+one rank (the 8,192 lines of a port's stream lie inside line-index bits 12:0, below the rank
+bit), this alone takes about 8 % of the cycles, so the sequential figure has little margin to
+90 % beyond the refresh; the DDR4 figure at server-rdimm pays less (tREFI 3,120 cycles,
+postponement up to 8 over a 20,000-cycle window).
+
+Measured (``dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
+top.server_ddr5.ddr5_perf``, the files of tree ``ef69925``, seed 1, windows of 20,022 to 20,163
+cycles):
+
+=============================  ========  ===============  =====================================
+figure                         target    measured         device-model counts of the window
+=============================  ========  ===============  =====================================
+``seq_read_util_ddr5``         >= 90 %   92.92 % (met)    per subchannel about 9,360 ACT,
+                                                          9,330 RD, 22 REF: nearly every read
+                                                          opens its row (RDA)
+``rand_read_2rank_util_ddr5``  >= 50 %   82.14 % (met)    8,396 / 8,182 ACT, 8,325 / 8,122 RD;
+                                                          pool 8,254 lines of rank 0, 8,130 of
+                                                          rank 1
+``rw_2to1_util_ddr5``          >= 75 %   72.22 %          subchannel 0: 8,078 ACT, 1,493 PRE,
+                               (no CRC)  (missed)         4,822 RD, 2,461 WR
+``idle_rowhit_read_latency_``  <= 13     12 cycles (met)  11.90 cycles on all four reads (AR to
+``ddr5``                                                  RD 6.2 to 6.8, PHY 6.5, first valid to
+                                                          first R 5.1 to 5.7)
+``corrected_read_latency_``    <= 21     20 cycles (met)  19.90 cycles, 8.00 more than clean;
+``ddr5``                                                  the C++ model's class CE
+=============================  ========  ===============  =====================================
+
+With the earlier default map (no bank hashing, column above the subchannel bit) the
+sequential figure was 53.79 %, the four ports' streams meeting in the same banks on other rows.
+A command trace of the first 4,000 window cycles (``+D5TRACE=4000``, same binary): in
+``ddr5_perf_seq`` every read of a subchannel followed the previous one by 8 nCK (1,999 of 1,999
+gaps), each an RDA after its own ACT, so the streams run at the ACT rate that tFAW allows (one
+ACT per burst per rank) with no slack; the figure's 7 % loss is the refresh of the rank that
+holds the streams, outside the traced cycles. In ``ddr5_perf_rw`` 1,281 of 1,536 column
+commands of subchannel 0 followed at 8 nCK; of the 3,714 nCK lost, 1,117 are read/write turns,
+304 refresh, 228 same-bank-group writes and about 2,065 gaps between commands of one direction
+in other bank groups, where ACT (every access closes its row) and conflict PREs hold the column
+command. The adaptive page policy keeps no row open for these streams; a likely cause, not
+traced in the scheduler: the next access to a bank comes about 16 cycles after the previous one
+(eight lines of a subchannel between two visits of one bank), when no hit to the bank is
+pending yet, so the policy closes the row. Not done: a DDR5 page-policy change in the
+scheduler, and the measurement with the arbiter's per-channel flow control.
