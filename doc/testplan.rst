@@ -1635,6 +1635,159 @@ coverage``) of tree ``de7e37d`` was started after that CI tier run, in the same 
 19``, ``JOBS=2``), and stopped before its first build ended, to give the host to the clean-clone
 CI run above: no result of ``make regress`` is recorded for this tree.
 
+Record moved from the README
+----------------------------
+
+The run histories that the README held until it was shortened, as they stood there (each names its
+tree; later trees may differ).
+
+CI runs:
+
+Earlier, ``bash .ci/run`` from a clean clone (tree ``58f1ce0``) ran lint and the 171 tests in 55
+minutes on the 8-core host, two thirds of the simulation CPU in the constraint solver that
+``randomize()`` starts (automotive-x8: 2,073 of 3,080 CPU s); the testbench now draws with
+``$urandom``, and the automotive-x8 list takes 939 CPU s. A clean-clone ``bash .ci/run`` of tree
+``f923607`` (``JOBS=8``, empty HOME, on the 8-core host while a second CI run and other builds
+shared it): lint, test, elab and formal passed; 201 of 202 test runs passed and ``perf_starve``
+failed as listed; 9,767 CPU s in all (test 9,236 CPU s, builds 2,417 CPU s of it for the command
+monitor's unit bench and 1,553 CPU s for the server-rdimm top level), 37 minutes of wall time on the
+shared host; by its CPU time 20 minutes on 8 idle cores and 81 minutes on 2 (CPU / 2), within CI's
+budget. The command monitor's unit bench, which before ran every seed into the 1800 s guard, takes
+57 to 80 CPU s a seed. The same run of tree ``3d461dc`` (with the rebuilt scheduler and its unit
+bench, started beside the first): 204 of 206 test runs passed; ``perf_starve`` failed as listed and
+server-rdimm ``wr_recovery`` seed 1 failed its own coverage minimum (4 RDAs inside a write recovery,
+at least 8 needed; no rule was violated), after which the test's rounds per port went from 200 to
+600 (then all four ``wr_recovery`` runs passed, ``dv/run_tests.py --only wr_recovery``: 27 and 44
+RDAs inside a write recovery at server-rdimm); test stage 11,559 CPU s (builds 7,035, of it 1,026
+for the scheduler's unit bench); lint, elab and formal passed; in all 12,272 CPU s, 102 minutes on 2
+cores by CPU time (within the 120-minute limit, with little margin). Since then the builds compile
+Verilator's run-once (``__Slow``) files and the monitor bench's initial-process files at ``-O0``
+(the rest stays ``-O1``), Verilator's own step holds one slot of the runner instead of a whole
+build's, the costliest build starts first, lint runs its parts side by side and ``.ci/run`` runs
+lint, elab and formal side by side before test (``doc/testplan.rst``, "CI and regression"). The CI
+tier of that tree (``de7e37d``, one machine slot over 4 cores, ``dv/run_tests.py --build build
+--jobs 4 --build-jobs 4 --tier ci``, shared host): 205 of 206 runs passed and ``perf_starve`` failed
+as listed; 8,137 CPU s (11,559 at ``3d461dc``): builds 4,679 (``unit_cim`` 820 instead of 2,517,
+server-rdimm 1,732 instead of 1,982, ``unit_sched`` 745 instead of 1,026), simulations 3,459; with
+lint (250 CPU s), elab (162), formal (124) and the vector check (90), measured apart on the same
+tree, CI takes about 8,760 CPU s, 73 minutes on 2 cores by CPU time. A clean-clone ``bash .ci/run``
+of tree ``8251320`` (these CI changes with the DDR5 unit benches ``unit.timing5``, ``unit.cim5``,
+``unit.dpath5``, ``unit.amap5``, ``unit.arb_ch2`` and ``unit.ddr5_model`` added; ``JOBS=8``, empty
+HOME, on the 8-core host while a synthesis, a layout and a top-level synthesis shared it): lint,
+test, elab and formal passed; 228 of 229 test runs passed and ``perf_starve`` failed as listed; lint
+254 CPU s (201 s wall), test 8,682 (2,197), elab 165 (161), formal 145 (140); in all 9,246 CPU s and
+2,399 s (40 minutes) of wall time on the shared host, 77 minutes on 2 cores by CPU time; the
+runner's estimate on 8 idle cores 17.8 minutes (the longest build and its test). The clean-clone
+``bash .ci/run`` of tree ``3f82d73`` (server-ddr5 added: its lint, elab, top-level build and 10 CI
+runs, and the unit benches ``unit.sched5``, ``unit.cim5_rec``, ``unit.chan5``, ``unit.wrrd5``; empty
+HOME, ``JOBS=8``, on the 8-core host while other unit runs shared it): lint, elab, formal and test
+passed; 244 of 247 test runs passed, and ``perf_starve``, ``ddr5_perf_seq`` and ``unit.wrrd5`` seed
+1 failed as listed then (the last was a bench fault, fixed since, ``doc/units/rdret.rst``); lint 412
+CPU s, test 11,607 (builds 7,039: server-ddr5
+
+Formal and mutants:
+
+Formal (``make formal JOBS=2``, tree ``d2392fd``, through the flow slot on the shared host): every
+task passed, the refresh-debt proof ``ard_refresh_rank`` included. Proof times per task (sby's
+elapsed clock), seconds: ard_age_matrix N 4 / 8: 2 / 7; ard_queue_age2 4 / 8: 2 / 7; ard_cim_hist
+35; ard_rdq 4 / 8 entries: 5 / 14; ard_rdret_hold 2 / 4; ard_refresh_rank 2; ard_sched 17;
+ard_port_freelist 10; ard_rr_arb 2 / 2 / 3; ard_sync_fifo 2 / 25. The whole target took 2 min 12 s
+of wall time. An earlier run of the target (tree ``c6035cd``, load average 30 to 40) took 38 min 43
+s, most of it in reading the design under that load.
+
+Mutants (``make mutants JOBS=2``, the 30 planted test bugs of ``dv/mutants/mutants.txt``, run whole
+on a clean working tree at commit ``c56f39e``, then again at ``0f7438a`` with the table's results,
+where it exited 0): 30 killed, 0 survived, 0 waived, 0 not judged in each run (every test passed
+without its fault); 39 and 47 minutes of wall time with 2 jobs on the shared host, 1239 s and 1978 s
+of it the server-rdimm schema build.
+
+Known issues as the README recorded them (each is now a line of ``doc/known_issues.rst``):
+
+
+* Largest request wait (target 160 with a cap of 128, perf_starve): 286 cycles with the rebuilt
+  scheduler (reads 242, writes 286; tree ``e6aa073``, ``dv/run_tests.py --only top.server_rdimm``),
+  220 cycles before the rebuild. The rebuild's queues hold the wait counters while the entry's rank
+  is in refresh and its batches end within 8 commands or 32 cycles for a starved entry of the other
+  direction; before it, two attempts (ending batches at once for starved entries, a batch time
+  limit, starved rows holding their bank, an admission hold while an entry is starved) gave 204
+  cycles and were removed (scheduler page). Measured again at tree ``e69c2bc`` (``dv/run_tests.py
+  --only top.server_rdimm.perf_starve``): 286 cycles. A per-cycle trace (scheduler page, "Starvation
+  bound under full load") shows the largest wait's mechanism: a starved write and a starved read of
+  one bank and different rows close each other's row (a starved miss may close a bank that a starved
+  entry of the other direction opened, and the batches end every 8 commands while both directions
+  are starved), four ACT/PRE round trips with nothing served; the service after the cap (16 to 29
+  cycles) leaves no room for one. The remedy outlined there is not built; the test stays listed.
+* CI's 30 minutes on an idle 8-core host are not shown: no run was made on an idle host, and the
+  shared host's wall times were 37 and 50 minutes (trees ``f923607`` and ``3d461dc``, 9,767 and
+  12,272 CPU s, "Build and test"). By CPU time the budget (14,400 CPU s) holds, but the aim of about
+  8,000 CPU s for today's content is missed: tree ``de7e37d`` takes about 8,760 CPU s (test 8,137 of
+  it, measured on 4 cores of the shared host, 4,545 s of wall time), and the clean-clone ``.ci/run``
+  of ``8251320``, with six DDR5 unit benches more, 9,246 CPU s and 40 minutes of wall time on the
+  shared 8-core host (77 minutes on 2 cores by CPU time). The longest steps are the server-rdimm
+  build (1,732 CPU s, of it 223 in Verilator's own step) and its simulations. With server-ddr5 (tree
+  ``3f82d73``) the run takes 12,516 CPU s (104 minutes on 2 cores by CPU time), 44 minutes of wall
+  time on the shared 8-core host.
+* Coverage and mutants are not in CI: a coverage build of one top-level configuration takes about 25
+  minutes of Verilator alone; coverage measured on the automotive-x8 tests only (lines 93.1 %,
+  branches 91.3 %, ``make coverage`` on an earlier tree; server-rdimm and unit tests not included).
+  ``make coverage`` now also checks the 90 % figure in every module of ``rtl/`` (a module without a
+  coverage point fails) and reports the functional bins sampled inside the units
+  (``dv/cov/ard_cov_bind.sv``: alert recovery, refresh, low-power, scrub, error-log and fault-source
+  bins); it has not been run whole with them, so no per-module table exists yet. A scratch run of 13
+  automotive-x8 tests (not the suite) left bins missed that those tests do not aim at (for example a
+  PREA from the refresh manager, the replay gap, power-down in 2x and 4x, write-buffer and encoder
+  faults at the error log). Mutants (``dv/mutants/mutants.txt``): ``make mutants JOBS=2``, run whole
+  on clean working trees at commits ``c56f39e`` and ``0f7438a``, killed all 30 each time (0
+  survived, 0 waived, 0 not judged; figures in "Measured results"); the target takes 39 to 47
+  minutes with 2 jobs, about half of it the server-rdimm schema build, for M21 alone. Four drawn
+  lines (M13, M19, M27, M29) had changed since the draw and are restated in the table at their
+  current place with the same fault; a later change to a mutated line makes its old text vanish
+  again, which the target reports.
+
+* server-ddr5, first top-level runs (tree of this README, ``dv/run_tests.py --tier full --only
+  top.server_ddr5``): 18 of 19 runs pass (smoke, ddr5_rand_mix, decerr, backpressure, reset,
+  ddr5_dev_fault, ddr5_addr_half, ddr5_swap, regs_ddr5); ``ddr5_perf_seq`` misses its target (53.79
+  % of cycles with data over both subchannels, 0.538 each, target >= 90 %; listed): the device model
+  counts about one ACT and one PRE per 8.8 RDs, so the four ports' streams meet in the same banks on
+  different rows (the DDR5 default map hashes no bank bits, the DDR4 default does); not confirmed,
+  no attempt at the figure yet. Not tested at server-ddr5: ALERT_n, CA parity errors and the
+  recovery at the top level (the test PHY raises no ALERT_n; ``unit.cim5_rec`` covers the monitor
+  alone), PHY updates, the other perf figures (2:1 with CRC: DDR5 write CRC is not built; random
+  reads; REFsb against REFab: REFsb is not built; idle latency, target 13 cycles), scrub and
+  error-log paths, exclusive access, secure regions. ``smoke`` seed 2 at server-ddr5 passes while
+  the monitor prints RULE5_RANK violations for REF, ACT and WR (a command to a rank it takes as not
+  populated) and the test does not fail on monitor violations: the monitor's rank view or the test's
+  rank setting is wrong (not analysed), and the DDR5 tests do not check the monitor's fault output.
+  ``unit.sched5`` seeds 3 and 6 exceed the bench's starvation bound (124 and 145 cycles against 112
+  with a cap of 48; listed), and ``unit.cim5_rec`` seed 2 (full list only) misses its own coverage
+  minimum of blocked dependents with no failed check (listed; it passed before the merge of the DDR5
+  work). The DDR5 read data enable exists twice (``ard_channel_ddr5_dfi`` in the channel,
+  ``ard_rdret_rden_ddr5`` used by ``unit.wrrd5``). The ports' reorder buffer has one 64 x 512 RAM
+  bank per channel at server-ddr5 (two per port). Diagnostic injection's codeword select at DDR5 is
+  ``inject.pin[6]`` (no register field of its own). Not synthesized at server-ddr5: the top level,
+  the channel, ``ard_wrpath`` and ``ard_rdret``; ``ard_cim`` at server-ddr5: 71,444 cells, +193.2 ps
+  setup, +100.6 ps hold (``syn/run_unit.sh ard_cim server_ddr5 af5ca2b`` with ``ARD_MAKE_ARGS=
+  "ARD_CFG_server_ddr5=ard_ddr5_pkg::CFG_SERVER_DDR5_CTRL"``, ``doc/units/cim.rst``).
+
+* Exclusive monitor and secure regions: ``excl`` (seeds 1 and 2), ``sec`` and ``unit.excl`` (seeds 1
+  to 4) run in CI on both configurations; the in-flight count of the scrub unit's quiesce drain did
+  not end a failing exclusive write's dropped line at first (its assertion stopped ``excl``), fixed
+  in the tree that adds this line (``excl`` seeds 1 and 2 pass on it at both configurations, with
+  ``seq_upd`` and the ``scrub`` tests).
+
+* Scheduler unit bench (``unit.sched``): the suite's seeds 1 to 4 pass on both configurations
+  (largest waits in the bench: server-rdimm 111 cycles with a cap of 48, 160 with a cap of 128;
+  automotive-x8 105 with a cap of 48). An earlier scratch build of the automotive-x8 half alone,
+  with other settings per seed, missed the bench's bound (the cap plus 64 cycles) in seeds 5, 6 and
+  8 (every violation a write, seed 5 with a cap of 128: 195 cycles against 192); those settings are
+  not among the suite's seeds and the cause was not analysed.
+
+* The rebuilt scheduler: the automotive-x8 and server-rdimm top-level lists and ``unit.sched`` ran
+  on tree ``e6aa073`` (scheduler page, "What was run"). Not run on it: coverage, mutants, ``make
+  formal`` whole (only the age-matrix, read-queue and scheduler-credit proofs). The changed queues
+  (``ard_rdq``, ``ard_wrq``: bank decode at insertion, wait-counter pause) have not been
+  synthesized.
+
 Measured so far
 ===============
 

@@ -1502,3 +1502,95 @@ registers, worst setup slack +607.7 ps (input to register, 28 levels, ``i_cfg[16
 ``zq_cnt_r[22]``), register to register +877.6 ps (31 levels, ``period_r[4]`` ->
 ``tick_cnt_r[44]``, the apply path), register to output +1019.8 ps, input to output +731.7 ps,
 worst hold slack 75.0 ps (status ok).
+
+Summary moved from the README
+=============================
+
+The synthesis, layout and release-check summary that the README held until it was shortened, as it
+stood there (each figure names its command and tree).
+
+Timing, unit synthesis on ASAP7 at the slow corner and 2500 ps before placement (``syn/run_unit.sh
+<unit> server_rdimm [commit]``; figures, commits and paths in ``doc/units/synthesis.rst``): positive
+setup and hold slack for ``ard_port`` (144,075 cells, +916.4 ps, the reorder buffer in macros,
+``58f1ce0``), ``ard_rdret`` with the decoder (137,137 cells, +629.3 ps), ``ard_wrpath`` (69,319
+cells, +975.3 ps), ``ard_ecc_dec`` (+1117 ps), ``ard_dfi_seq`` split, with the MPR read (9,343
+cells, +1028.2 ps), ``ard_safety`` (4,616 cells, +1119.0 ps, ``58f1ce0``), ``ard_refresh`` with
+tXSDLL, the 2x / 4x self-refresh rules, the mode change and the 2x / 4x limits (13,755 cells, +607.7
+ps setup, +75.0 ps hold, ``1d9245d``), ``ard_scrub``, ``ard_errlog``, ``ard_arb`` and the units
+measured before. ``ard_sched``, rebuilt, flat (``ARD_TIMEOUT=7200 syn/run_unit.sh ard_sched
+server_rdimm 11afe76``, the same scheduler files as ``e6aa073``): 123,009 cells, worst setup slack
++159.2 ps, hold +93.7 ps, so its target (no negative slack, at most 130,000 cells) is met; before
+the rebuild -103.1 ps and 257,929 cells (hierarchical, ``019de52``). The joined command path
+(``ard_cmd_path_syn``: the scheduler's output register with its address read, ``ard_cim``,
+``ard_dfi_cmd``; ``ARD_TIMEOUT=5400 syn/run_unit.sh ard_cmd_path_syn server_rdimm 43a1f58``):
+101,118 cells, worst setup slack +349.6 ps, hold +97.4 ps. The command monitor ``ard_cim``: 83,562
+cells, worst setup slack +311.3 ps, hold +96.9 ps with the self-refresh and 2x / 4x refresh rules
+and the WR-to-RDA counters (tree ``9020b6f``, flat, ``ARD_TIMEOUT=9000 syn/run_unit.sh ard_cim
+server_rdimm 9020b6f``, 36 minutes; the block decision into the violation interrupt is its worst
+path; ``doc/units/synthesis.rst``). ``make synth`` (every unit of the top level, server-rdimm,
+``SYNTH_JOBS=2 SYNTH_TIMEOUT=7200``) was run whole on tree ``9c973c3``: all 16 units finished with
+status ok, no negative setup or hold slack at 2500 ps before placement: ard_regs 15,532 cells
+(+1706.1 ps setup, +96.6 ps hold), ard_port 132,711 (+482.6, +76.1), ard_arb 37,738 (+516.9,
++103.2), ard_rdq 99,591 (+817.6, +102.1), ard_wrq 120,646 (+940.9, +94.5), ard_refresh 13,755
+(+607.7, +75.0), ard_sched 123,009 (+159.2, +93.7), ard_timing 53,954 (+789.0, +100.6), ard_cim
+85,000 (+324.9, +97.6), ard_dfi_cmd 4,787 (+1136.7, +101.0), ard_wrpath 69,319 (+975.3, +48.9),
+ard_rdret 134,305 (+691.3, +48.4), ard_errlog 13,092 (+1058.9, +102.7), ard_scrub 21,088 (+1144.8,
++98.9), ard_dfi_seq 9,294 (+1036.6, +101.9), ard_safety 5,721 (+1064.4, +97.0)
+(``doc/units/synthesis.rst``, "make synth"; its area table by unit beside it). Later trees (the
+two-channel top level and the DDR5 channel) have not been synthesized whole. The automotive-x8 top
+level synthesized flat (``ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8 f3ea78b``, 67 minutes):
+455,022 cells, +676.1 ps setup, +48.4 ps hold before placement.
+
+Layout (``make pnr UNIT=<unit>``, automotive-x8, unit by unit from ``syn/config.mk`` and
+``syn/ard.sdc``; table and paths in ``doc/units/synthesis.rst``, "Layout (make pnr)"): four of the
+16 units are laid out. ``ard_scrub`` (tree ``099f9a2``, default 40 %): every net routed, 0 DRC
+violations, worst setup slack +845.3 ps at WC and +1227.0 ps at BC, worst hold slack +87.8 ps at WC
+and +43.3 ps at BC, 13,485 cells, 1,979 um^2 at 43 %, 88 minutes; ``make xcheck UNIT=ard_scrub`` on
+its routed netlist passed (7 control outputs known after reset, 6 unknown without it).
+``ard_dfi_cmd`` (tree ``41a1895``, default 40 %): every net routed, 0 DRC violations, worst setup
+slack +1177.5 ps at WC and +1634.8 ps at BC, worst hold slack +90.8 ps at WC and +44.8 ps at BC,
+2,216 cells, 314 um^2 at 43 %. ``ard_safety`` (tree ``0ff0115``, default 40 % utilization): every
+net routed, 0 DRC violations, worst setup slack +873.6 ps at WC and +1223.0 ps at BC, worst hold
+slack +98.0 ps at WC and +49.0 ps at BC, 4,060 cells, 597 um^2 at 42 %. ``ard_timing`` (tree
+``82798be``, ``ARD_UTIL=30``): routed, 0 DRC violations, +571.1 ps setup at WC, +51.3 ps hold at BC
+(its setup at BC and hold at WC were not recorded), 31 %. ``ard_errlog`` (tree ``9020b6f``, default
+40 %, 5,562 cells after synthesis): two attempts, both stopped in detailed routing when the shared
+host's available memory fell below 3 GB; best figure 1,309 violations left in the router's second
+iteration, no routed slack. ``ard_scrub`` (13,096 cells after synthesis, default 40 %): stopped in
+the detailed router's first iteration when the time for layouts ended, no routed figure. On tree
+``099f9a2`` (one layout at a time on the shared host, a layout stopped when the host's available
+memory stayed below 3 GB): ``ard_refresh`` (``ARD_UTIL=30``) was ended by the kernel's out-of-memory
+killer in detailed routing (418 violations at 80 % of the first optimization iteration),
+``ard_errlog`` was stopped in placement, ``ard_dfi_seq`` twice (the second time in the detailed
+router's first pass, 1,200 violations at 80 %), and ``ard_scrub`` was started after them; none has a
+routed figure (``doc/units/synthesis.rst``, "Layout (make pnr)"). Not laid out: ard_dfi_seq,
+ard_refresh, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim, ard_wrpath, ard_rdret,
+ard_port, so ``make pnr`` does not pass for the release yet. The netlist top-level test of the
+release list (``make gls``: the top-level testbench in Verilator around the synthesized
+automotive-x8 netlist with the ASAP7 cell models; Icarus cannot compile the testbench, whose
+reference model is called over DPI-C) has no result: its Verilator build of the 455,912-cell netlist
+of ``5f905e8`` ran over 60 minutes in a sim slot and did not finish. ``make xcheck`` (the Icarus
+start-from-X check of the top level) passes on tree ``c343cfa`` (456,082 cells, ``ARD_TIMEOUT=6600
+make xcheck``): all 31 control outputs known for 2,000 cycles after reset, 31 of 31 unknown in the
+run without reset. The failure of the trees before it (10 of 31 outputs unknown from 75 ns after
+reset on ``ca71ea3`` and ``5f905e8``) was the DFI sequencer's initialization list: its step
+operation, wait flag, argument and wait counter had no reset, and the wait counter's load logic
+combined its unknown old value with its inverse; they are now reset (``doc/units/synthesis.rst``,
+"Start from X"). A start-from-X bench of the arbiter (``make xcheck UNIT=ard_arb`` on its
+synthesized netlist) passes. Its unit step ``make xcheck UNIT=ard_safety`` passed on the routed
+``ard_safety`` netlist (all 12 control outputs known for 2,000 cycles after reset, and the run
+without reset found 5 unknown); the benches of ``ard_errlog``, ``ard_scrub``, ``ard_dfi_seq`` and
+``ard_refresh`` passed on the units' synthesized netlists (``XCHECK_NETLIST=``, not routed).
+
+* Release sign-off: ``make pnr`` has laid out 4 of the 16 automotive-x8 units (``ard_timing``,
+  ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``); the other 12 have no routed figure, so routing,
+  DRC and post-route slack of the configuration are not demonstrated. ``ard_errlog`` was ended by
+  the kernel's out-of-memory killer in detailed routing again on tree ``9c973c3`` (245 violations
+  after the router's first optimization iteration) while the shared host ran eight other builds;
+  ``ard_dfi_seq`` (tree ``5f905e8``) reached detailed routing with 0 violations at 10 % and was
+  stopped for the top-level synthesis, then started again (no result in this tree). On the shared
+  host a unit of about 4,000 cells took 99 minutes, 80 of them in detailed routing. The
+  synthesized-netlist top-level test (``make gls``) has no result (its build did not finish in over
+  60 minutes). ``make xcheck`` of the top level passes on ``c343cfa`` ("Measured results"); other
+  counters without reset that are loaded before use (for example the MPR read engine's wait counter)
+  were not examined, and the check covers an idle window only.

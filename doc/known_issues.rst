@@ -1,0 +1,226 @@
+Known issues
+============
+
+The one list of what fails, what misses its target, what is not built, what is weak and what
+was not run, on the tree that holds this page. Each entry is one line and its reason; the long
+explanations stay in the unit pages and the test plan named in the entry. The test runner
+reads ``dv/tests/known_issues.txt`` (one runner test name and its reason a line): a test
+listed there runs in both tiers and is reported, and only an unexpected result fails the run
+(``doc/testplan.rst``, "CI and regression"). Every entry of that file is named here, in
+"Failing tests", by its runner name; the runner fails a run in which a listed test ran that
+this page does not name.
+
+To add an entry: one bullet in its group, starting with what it is about (a runner test name
+in double back-quotes for a failing test), then the figure or the behaviour, then the reason
+or "not analysed", and the page that holds the detail.
+
+Failing tests
+-------------
+
+Each is listed in ``dv/tests/known_issues.txt``; "full list only" marks a run that ``make
+test`` (the CI tier) does not hold and ``make regress`` does.
+
+* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command 286
+  cycles (reads 242, writes 286) against the target of 160 with a starvation cap of 128; a
+  starved write and a starved read of one bank and different rows close each other's row
+  across batch switches (four ACT/PRE round trips before the 286-cycle write is served); the
+  remedy outlined in the scheduler page ("Starvation bound under full load") is not built.
+* ``top.server_ddr5.ddr5_perf_seq.s1``: sequential reads from four ports at server-ddr5 put
+  data on 53.79 % of the cycles (0.538 per subchannel; target 90 %); the device model counts
+  677 and 681 ACTs for 5,930 RDs per subchannel, so the ports' streams meet in the same banks
+  on different rows (the DDR5 reset map hashes no bank bits, the DDR4 one does); not
+  confirmed, no attempt at the figure yet.
+* ``unit.sched5.s3`` (full list only): the DDR5 run of the scheduler bench exceeds the bench's
+  starvation bound (the cap of 48 plus 64 cycles) with 124 cycles (one read); every other check
+  passes; a starved miss takes longer to serve at DDR5 (write recovery CWL + 8 + tWR = 80 nCK,
+  BL16 column commands two cycles apart); not analysed.
+* ``unit.sched5.s6`` (full list only): the same bound exceeded with 145 cycles (four entries,
+  reads and writes); same suspected cause as seed 3; not analysed.
+* ``unit.cim5_rec.s2`` (full list only): no failed check, but fewer than 3 commands blocked as
+  dependents of a blocked ACT in one of its two kinds (same cycle, later cycle), the bench's
+  own minimum; the seed passed before the DDR5 work was merged; not analysed.
+
+Missed targets
+--------------
+
+* Starvation bound at server-rdimm: 286 cycles against 160 (``perf_starve``, above).
+* Sequential reads at server-ddr5: 53.79 % against 90 % (``ddr5_perf_seq``, above).
+* CI time: CI's 30 minutes on an idle 8-core host are not shown on an idle host (every run so
+  far shared its host); the budget is judged by CPU time (``doc/testplan.rst``, "CI and
+  regression", with the measured figures and their trees).
+* Release layout: ``make pnr`` has laid out 4 of the 16 automotive-x8 units (``ard_timing``,
+  ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``); the other 12 have no routed figure (layouts
+  stopped for memory or time on the shared host), so routing, DRC and post-route slack of the
+  configuration are not shown and the release check does not pass
+  (``doc/units/synthesis.rst``, "Layout (make pnr)").
+
+Features not built
+------------------
+
+server-ddr5 is the next release's configuration; these parts of it are not built
+(``doc/units/channel.rst``, ``doc/units/ddr5.rst`` and the DDR5 unit pages):
+
+* Same-bank refresh (REFsb with tRFCsb and tREFSBRD) and refresh management (RFM): not in the
+  refresh manager, the DDR5 timing engine, the monitor's DDR5 rules or the DDR5 device model,
+  so the REFsb-against-REFab target has no test.
+* Power-down and self-refresh by command, ZQ calibration (ZQCal Start and Latch), MRR and DDR5
+  write CRC: off at DDR5 (the refresh manager issues no ZQ, power-down or self-refresh there; a
+  software self-refresh request is not served), so the 2:1 read/write target with write CRC has
+  no test at server-ddr5.
+* The DDR5 postponement and pull-in rules: the DDR4 refresh manager's limits apply at DDR5.
+* A DDR5 reset value of the DFI sequencer's initialization list: the server-ddr5 tests start
+  with ``init_skip``.
+* The DDR5 DFI command stage has no ODT control and no encodings of RFM, SRE, PDE, MPC and
+  VrefCA; stacked-die (3DS) chip IDs are driven low (``doc/units/dfi_cmd_ddr5.rst``).
+* The monitor's DDR5 rules do not check REFab, REFsb, RFM, power-down, self-refresh, MRR, MPC
+  and ZQ calibration (recognised, no shadow state change), nor whether an MRW needs its banks
+  idle (``doc/units/cim_ddr5.rst``, "Not built").
+* The DDR5 timing engine has no second same-bank-group write-to-write value (tCCD_L_WR2) and
+  no write-CRC adders (``doc/units/timing_ddr5.rst``, "Not built").
+* Devices with row bit R17 (64 Gb x4) cannot be addressed at server-ddr5: the 32 folded bits
+  hold 17 row bits beside the subchannel bit and the half index.
+* Diagnostic injection's codeword select at DDR5 is ``inject.pin[6]``, without a register field
+  of its own.
+* The DDR5 device model does not model REFsb, RFM, MPC, VrefCA, self-refresh, power-down and MRR
+  (reported as ``UNMODELED``), write CRC, ODT, mode-register contents, the initialization
+  sequence, CA pin faults other than parity, or write-side data faults
+  (``doc/units/ddr5_model.rst``, "Not modelled").
+* Fail-safe state: the ranks are kept refreshed by the refresh manager rather than put into
+  self-refresh (the refresh manager has no such request input); the DRAM's contents are
+  undefined after the fail-safe and the re-initialization resets the DRAM
+  (``doc/units/safety.rst``).
+
+Weaknesses found by reasoning
+-----------------------------
+
+* Monitor, 2x / 4x refresh rule: its REF count follows the commands it lets pass, so a REF that
+  the DRAM ignored after a CA parity error and the recovery re-issued is counted twice, and a
+  later self-refresh exit can ask for extra REFs that the DRAM does not need (an ACT after it
+  would be flagged). Not tested.
+* Alert recovery: after the consecutive-alert limit or the ALERT_n timeout the limit's trigger
+  is not replayed; the fail-safe state then answers every outstanding transaction
+  (``doc/units/safety.rst``).
+* With 8 erasures (two marked x4 devices, or the marked x8 device) any further error, a
+  wrong-line read or a poisoned line decodes as correctable into the marked positions and is
+  answered OKAY with wrong data: the code has no redundancy left. The block enters this state
+  only with software's enable, reports it while in force (DEV_MARK_MARGIN, IRQ_DEGRADED,
+  ``dev_degraded``), and threshold marking refuses such a mark, so at automotive-x8 a dying x8
+  device is answered SLVERR (or escapes with a small share) until software marks it
+  (``doc/units/safety.rst``, "Diagnostic coverage and device marking").
+* A CA error on two pins, which CA parity cannot see, can leave a device bank in another state
+  than the controller's; ``ca_err`` counts such cases and sets the device model's banks back
+  after each window (it fails if that is needed after one-pin errors).
+* A run-time change of REF_CTRL.temp_2x clamps the refresh interval counters without
+  recomputing the ranks' stagger lead: at server-rdimm rank 0 can lead the DRAM's count by up
+  to two intervals, one more than the pull-in limit (refresh page, "Mode change at run time").
+  Not tested (``refresh_fgr +TEMP2X=1`` sets it before the first interval ends).
+* A refresh mode change holds the quiesce and low-power entries until it is applied and waits
+  while software holds a rank in self-refresh; a software MRS to MR3 outside the mode-change
+  procedure is not seen by the refresh manager.
+* The monitor, the timing engine and the DDR4 device model take a power-down entry inside tRFC
+  as a violation, where the DDR4 standard allows it after tREFPDEN (conservative).
+* tXSDLL after a self-refresh exit also holds ACTs (the standard allows an ACT after tXS;
+  conservative); the DDR4 device model checks tXSDLL for reads only.
+* The monitor's MPR mode checks neither tCCD_L between MPR reads of pages 1 to 3 nor the 1x
+  refresh mode that the standard requires for a REF in MPR mode; an initialization-list step
+  that writes MR3 with A2 = 1 is not refused (a software MRS of it is).
+* The read queue's ``a_rsv_kept`` assertion compares a setting with itself in its ``$past``
+  term, so its exemption for a run-time change of the reservations never applies.
+* server-ddr5: a full queue of one subchannel stalls the arbiter's shared grant pipeline for
+  both (head-of-line blocking; ``doc/units/channel.rst``).
+* Port watchdog: a response behind the head of the B or R FIFO is not timed alone, so a master
+  that takes at least one response per limit is not reported (``doc/units/safety.rst``).
+* Exclusive access: a read of another port between the lines of a passing multi-line exclusive
+  write can see part of it (the lock holds other ports' writes only, as the specification
+  asks); maintenance writes are not held by the lock (the ECC fill runs with the ports held,
+  patrol write-backs are weak).
+* ``ard_port_wr``'s first-line flag of an exclusive write has no reset (every AW decode sets it
+  before it is used).
+* The scrub unit's busy term (quiesce drain) relies on the arbiter completing writes in order
+  and on insert, merge or drop being every write's completion (``doc/units/scrub.rst``,
+  "Quiesce").
+* The driver's ``ARD_IRQ_ERRORS`` enables neither IRQ_MARK_REFUSED nor IRQ_DEGRADED; a refusal
+  reaches the interrupt through IRQ_ELOG (record class 14) and the no-margin entry through
+  IRQ_FAULT (``dev_degraded``).
+* The port tables stay flops at server-rdimm (about 22,000 flop bits per port, half of them the
+  asynchronous FIFOs): every array but the reorder buffer is below the 4,096-bit macro
+  threshold (``doc/units/port.rst``).
+* ``ard_ecc_dec_ddr5`` holds two full decoders per subchannel (four at server-ddr5; 152,359
+  cells per pair before placement): one decoder taking the two codewords in turn would keep the
+  line rate at about half the area (``doc/units/ecc.rst``).
+* The DDR5 syndrome unit's capture-order fault (``o_order_err``) does not reach the read return
+  path's missing-valid handling: the DDR5 capture asserts that it never occurs
+  (``a_no_order_err``).
+* The DDR5 read data enable exists twice: ``ard_channel_ddr5_dfi`` in the channel and
+  ``ard_rdret_rden_ddr5``, which only ``unit.wrrd5`` uses.
+* The DDR5 CA pin assignments (``ard_ddr5_cmd_pkg`` and the DFI agent's DDR5 decoder) come from
+  one reading of the DDR5 standard's command truth table, not compared with a second source; a
+  misread pin would be in both. The CA parity (even parity over the 14 CA bits of each phase) is
+  the command stage's own definition, not compared with the registering clock driver's.
+* The DDR5 turnaround and preamble rules are read three times (timing engine, monitor's DDR5
+  rules, DDR5 device model) and the readings have not been run against each other; the
+  monitor's placement of the preamble flags (``rd_pre2`` in the read-to-write gap, ``wr_pre2``
+  in the write-to-read gap) is to be confirmed against the standard's turnaround table. The
+  DDR5-3200 set's figures were not compared with a copy of the standard's tables.
+* server-ddr5 ``smoke`` seed 2 (full list only) passes while the monitor prints RULE5_RANK
+  violations for REF, ACT and WR (a command to a rank it takes as not populated), and the DDR5
+  top-level tests do not check the monitor's fault output: the monitor's rank view or the
+  test's rank setting is wrong; not analysed.
+
+Testbench:
+
+* The scoreboard accepts the data of a write whose AW precedes a read's response, so it cannot
+  see a write that overtakes an older read of its line (``war_hazard`` checks that case
+  itself).
+* The scoreboard adds an exclusive write's bytes to the model at its B: a read that returned
+  them before the B would be reported as wrong data (not seen in the runs).
+* Some formal checkers guard a property by a setting that the proofs keep unchanged (refresh
+  enabled since reset; read-queue reservations not changed while an entry is held).
+
+Checks not run
+--------------
+
+* Coverage: ``make coverage`` has not been run whole on the current tree, so no per-unit table
+  of line and branch coverage and no full list of missed functional bins exists; the last
+  figure is of the automotive-x8 tests alone on an earlier tree (lines 93.1 %, branches 91.3 %;
+  ``doc/testplan.rst``, "Coverage").
+* Mutants: ``make mutants`` ran whole (30 killed, 0 survived, 0 waived) on trees before the
+  rebuilt scheduler and the DDR5 work (``c56f39e``, ``0f7438a``), not since.
+* Formal proofs run at small sizes (age matrices at N = 4 and 8, the read queue at 4 and 8
+  entries, the scheduler's credits at one rank and 4-entry queues); the server-rdimm sizes are
+  checked by the same properties in simulation only.
+* Not tested at server-ddr5: ALERT_n, CA parity errors and the recovery at the top level (the
+  test PHY raises no ALERT_n; ``unit.cim5_rec`` covers the monitor alone), PHY updates, the
+  performance figures other than sequential reads (random reads, idle latency), scrub and
+  error-log paths, exclusive access, secure regions.
+* ``unit.cim5`` plants single violations only: the priority among several rules violated by
+  one command is not checked.
+* The DDR5 device model's bench keeps conservative timing of its own, so legal streams at the
+  minimum gap of every rule are met only beside the planted violations; it runs traffic on one
+  subchannel and plants no ``ILLEGAL`` encoding; a precharge of an idle bank does not restart
+  the bank's tRP in the model (the standard's rule was not looked up).
+* Fail-safe: not covered by any test after ``tmo_init``, ``tmo_lp`` and ``tmo_quiesce``, with
+  FAILSAFE_DRAIN = 0, on a refused release, or with a quiesce request during the fail-safe
+  (its drain never ends: the queues keep their halted entries until the soft reset).
+* No test drives exclusive accesses or secure-region denials into the fail-safe state; that
+  handling rests on reasoning and on two assertions of ``ard_port_wr`` that meet the case in no
+  test (``doc/units/port.rst``, "Fail-safe with exclusive accesses and secure regions").
+* ``ard_refresh_set_limits`` (driver, REF_LIMIT) is not called by any test (``refresh_limit``
+  writes the register itself); the driver's MPR read is run on page 0 only.
+* ``refresh_mode``'s traffic phases (8 intervals) are shorter than a rank needs to reach the
+  raised postponement limits of 2x / 4x, so there its REF-count check meets only the limit's
+  own bound; ``refresh_limit`` checks the busy rank at those limits.
+* No test makes the quiesce drain wait on the scrub unit alone (the write-backs of port reads
+  are written before the ports report quiet).
+* Scheduler bench: an earlier scratch build of its automotive-x8 half with other settings per
+  seed (not the suite's seeds) missed the bench's bound in seeds 5, 6 and 8 (every violation a
+  write; 195 cycles against 192); not analysed.
+* ``verilator -Wall`` is run on the RTL only; the testbench classes still have lint warnings.
+* Not synthesized: ``ard_port_regs`` (not in ``SYNTH_UNITS``), the exclusive monitor
+  ``ard_arb_excl`` and the region filter ``ard_port_sec`` alone, and at server-ddr5 the top
+  level, the channel, ``ard_wrpath`` and ``ard_rdret``; the two-channel top level and the DDR5
+  channel are not in any ``make synth`` run.
+* ``make gls`` (a top-level test on the synthesized automotive-x8 netlist) has no result: its
+  Verilator build of the 455,912-cell netlist ran over 60 minutes and did not finish.
+* ``make xcheck`` covers an idle window after reset; counters without reset that are loaded
+  before use (for example the MPR read engine's wait counter) were not examined.
