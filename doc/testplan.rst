@@ -1467,6 +1467,16 @@ server_rdimm ``rank_mix`` seed 3      ``rank_mix`` seed 1
                                       CRC); random sets also in 2 and 3
 ``unit.ecc`` seeds 7 and 23           seed 1: the vectors are fixed, the seed only draws
                                       the idle gaps
+``unit.cim5`` seed 3                  seed 2: seeds 2 and 3 both run two random timing sets
+                                      (seed 1 the test plan's set, then a random one),
+                                      each seed with every rule planted at least 3 times
+                                      per mode, 20 pair plants and a dependent column
+                                      command as its own minimums
+``excl`` seed 2, each configuration   ``excl`` seed 1 of the same configuration: the
+                                      directed phases are the same, the seed draws only
+                                      the shapes and races of the random phase, whose end
+                                      checks (both answers, both certain predictions,
+                                      the pass and fail counters) every seed meets alone
 ====================================  ===================================================
 
 Shortened in CI (``@ci`` plusargs): ``wdog_refresh`` and ``failsafe_wdog_refresh`` on both
@@ -1488,8 +1498,9 @@ used it, at about 100 calls a second. New testbench code keeps to ``$urandom``.
 Budget. CI (``lint``, ``test``, ``elab``, ``formal``) must end within 30 minutes on an idle
 8-core host, so that it ends within 120 minutes on 2 cores. The host is shared with other
 users, whose load inflates every wall time, so the budget is judged by CPU time: at most
-14,400 CPU seconds (8 cores x 30 minutes), aiming at 8,000 for today's content, so that the
-third configuration and the coming unit benches fit. ``dv/run_tests.py`` reports, beside the
+14,400 CPU seconds (8 cores x 30 minutes). A run over 120 minutes on 2 cores does not land,
+so the CI tier aims at about 9,000 CPU seconds for today's content (about 80 minutes on 2
+cores), leaving room for the tests that the server-ddr5 work adds. ``dv/run_tests.py`` reports, beside the
 wall times, the CPU time (user + system) of every build and simulation and of everything each
 waited for (``os.wait4``: Verilator, make and the C++ compiler of a build), and of orphaned
 processes it adopts as a child subreaper (the solver that ``randomize()`` would start is not
@@ -1549,8 +1560,22 @@ many compiler processes; each takes 1.2 to 2.2 GB at server-rdimm. Optimization:
   had written them; at ``-O0`` each compiled in 60 CPU s (62 s wall), and with both at ``-O0``
   (the other files as built) seed 1 of ``unit.cim`` ran in 58 CPU s instead of 51, with the
   same check counts (206,983 and 226,561, 0 failed). Only the monitor's bench has such files
-  today; the runner finds them in every build, a new bench's too.
-* Verilator's runtime library at ``-O1``.
+  today; the runner finds them in every build, a new bench's too. Since the builds write their
+  fast files in ``--output-groups`` group files (``V<top>_vm_classes_<n>.cpp``, each including
+  its share of the generated files), the runner searches the members of each group: the
+  search of the makefile's list alone found no such file, so that the CI tier of tree
+  ``a797038`` compiled them at ``-O1`` again (the ``unit_cim`` build: two compile processes of
+  more than 1,000 CPU s each). The members that hold only initial processes are taken out of
+  their group file and compiled at ``-O0`` in a group of their own
+  (``V<top>_vm_classes_init_Slow.cpp``, with the slow precompiled header); the build log
+  names them.
+* Verilator's runtime library at ``-O1``. Its files (``verilated.cpp`` and the others of the
+  makefile's ``VM_GLOBAL_FAST`` and ``VM_GLOBAL_SLOW`` lists) are the same sources compiled with
+  the same command in every build of a run: the first build that needs an object compiles it,
+  the runner keeps it in ``<build>/vlib/<key>`` (the key: the Verilator version and root, the
+  optimization, the build's ``VM_*`` settings but its name, and the user C flags), and every
+  later build of the same key gets a copy, dated after its makefile, so that make takes it as
+  built. The build log says which objects came from an earlier build.
 
 Everything else is the same for every build, a new unit bench's too, and as before: X handling
 stays ``--x-assign unique`` and ``--x-initial unique`` with ``+verilator+rand+reset+2`` and the

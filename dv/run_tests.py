@@ -9,7 +9,9 @@ testbench dv/tb/tb_top.sv is built once per configuration.
 A test passes when its log has a line starting 'TEST PASSED' and no line starting 'TEST FAILED'
 or '%Error', and the simulator exits 0. dv/tests/known_issues.txt lists tests that are known to
 fail, each with its reason: they run and are reported, and only an unexpected failure (or an
-unexpected pass, which means the list must be updated) makes this script exit non-zero.
+unexpected pass, which means the list must be updated) makes this script exit non-zero, as does
+a listed test that ran and that doc/known_issues.rst (the project's one known-issues list) does
+not name.
 
 Every build includes the property checkers of dv/formal (dv/formal/files.f), which bind the
 properties that SymbiYosys proves into the blocks they check. With --coverage the builds also
@@ -18,7 +20,10 @@ collect Verilator line and branch coverage (--coverage-line) beside the covergro
 Builds: Verilator writes the C++ sources in as many compile units as a build's slots, then
 Verilator's makefile compiles them, the fast-path files at BUILD_OPT and the __Slow files
 (constructors, start-up reset, code that runs once) at BUILD_OPT_SLOW (doc/testplan.rst, "CI and
-regression"); every build, a new unit bench's too, takes the same options.
+regression"); every build, a new unit bench's too, takes the same options. Verilator's runtime
+library (verilated.cpp and the other files of its VM_GLOBAL lists) is the same C++ compiled with
+the same flags in every build: it is compiled by the first build of a run and its objects are
+copied into the later builds (<build>/vlib, keyed by the Verilator version and every flag).
 Scheduling: builds and simulations share --jobs slots. Verilator's own step (mostly one thread)
 holds one slot and the C++ compile --build-jobs slots, so simulations run while Verilator does;
 the build that took the most CPU time in the last run of the folder starts first (BUILD_FIRST
@@ -29,8 +34,10 @@ The closing lines give the build and run times and the slowest tests.
 """
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
+import shutil
 import subprocess
 import json
 import resource
@@ -84,37 +91,145 @@ def initial_process_files(obj_dir, top):
     _eval_initial coroutines) and the file lists of its makefile. In a module-based testbench
     Verilator expands the module's tasks into the initial process at every call, so the monitor
     bench's environment gives one such file of about 9 MB per configuration, which the C++
-    compiler takes about 800 s to optimize at -O1 and about 60 s at -O0."""
+    compiler takes about 800 s to optimize at -O1 and about 60 s at -O0. With --output-groups
+    the makefile's fast list names group files (V<top>_vm_classes_<n>.cpp), each of which
+    includes its share of the generated files: those are searched, and the result names the
+    generated files and the groups that include them."""
     classes = (Path(obj_dir) / f"V{top}_classes.mk").read_text()
     lists = {}
     for var in ("VM_CLASSES_FAST", "VM_CLASSES_SLOW"):
         m = re.search(var + r" \+= \\\n((?:  \S+ \\\n)*)", classes)
         lists[var] = m.group(1).split()[::2] if m else []
     initial = []
+    groups = {}
     for name in lists["VM_CLASSES_FAST"]:
         text = (Path(obj_dir) / f"{name}.cpp").read_text(errors="replace")
-        defs = re.findall(r"^(\S[^\n;]*)\{[ \t]*$", text, re.M)
-        if defs and all("___eval_initial__" in d for d in defs):
-            initial.append(name)
-    return initial, lists
+        members = re.findall(r'^#include "(\S+)\.cpp"$', text, re.M)
+        body = [l for l in text.splitlines() if l.strip() and not l.startswith("//")]
+        is_group = bool(members) and len(members) == len(body)
+        for member in (members if is_group else [name]):
+            mtext = (Path(obj_dir) / f"{member}.cpp").read_text(errors="replace")
+            defs = re.findall(r"^(\S[^\n;]*)\{[ \t]*$", mtext, re.M)
+            if defs and all("___eval_initial__" in d for d in defs):
+                initial.append(member)
+                if is_group:
+                    groups.setdefault(name, []).append(member)
+    return initial, lists, groups
 
 
-def compile_cpp(obj_dir, top, log, jobs, opt, opt_slow):
+def move_initial_to_slow(obj_dir, top, lists, initial, groups):
+    """The makefile lists for compile_cpp with the initial-process files in the slow list: a
+    plain fast file moves there itself; the members of a group file are taken out of the group
+    (the group file is rewritten without their #include lines) and compiled together in a group
+    of their own, V<top>_vm_classes_init_Slow.cpp. Returns (fast list, slow list)."""
+    fast = [n for n in lists["VM_CLASSES_FAST"] if n not in initial]
+    slow = list(lists["VM_CLASSES_SLOW"]) + [n for n in lists["VM_CLASSES_FAST"] if n in initial]
+    moved = []
+    for group, members in groups.items():
+        path = Path(obj_dir) / f"{group}.cpp"
+        lines = path.read_text().splitlines()
+        keep = [l for l in lines if l not in {f'#include "{m}.cpp"' for m in members}]
+        path.write_text("\n".join(keep) + "\n")
+        moved += members
+    if moved:
+        name = f"V{top}_vm_classes_init_Slow"
+        (Path(obj_dir) / f"{name}.cpp").write_text(
+            "// Initial-process files taken out of the fast groups by dv/run_tests.py\n"
+            + "".join(f'#include "{m}.cpp"\n' for m in moved))
+        slow.append(name)
+    return fast, slow
+
+
+def verilator_version():
+    try:
+        return subprocess.run(["verilator", "--version"], capture_output=True, text=True,
+                              check=False).stdout.strip()
+    except OSError:
+        return ""
+
+
+VERILATOR_VERSION = verilator_version()
+runtime_lock = threading.Lock()
+
+
+def runtime_objects(obj_dir, top, opt):
+    """The runtime-library objects of a build (the makefile's VM_GLOBAL_FAST and VM_GLOBAL_SLOW
+    lists) and the key of their compile: the Verilator version and root, the optimization, the
+    build's VM_* settings but its name (the -D flags of verilated.mk) and the user C flags.
+    Builds of one key compile each of these sources with the same command, so an object of one
+    is the object of the other."""
+    classes = (Path(obj_dir) / f"V{top}_classes.mk").read_text()
+    mk = (Path(obj_dir) / f"V{top}.mk").read_text()
+    names = []
+    for var in ("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW"):
+        m = re.search(var + r" \+= \\\n((?:  \S+ \\\n)*)", classes)
+        names += m.group(1).split()[::2] if m else []
+    settings = [kv for kv in re.findall(r"^(VM_\w+|VERILATOR_ROOT|PYTHON3|CXX|LINK) = (.*)$",
+                                        classes + mk, re.M)
+                if kv[0] not in ("VM_PREFIX", "VM_MODPREFIX")]
+    cflags = re.search(r"VM_USER_CFLAGS = \\\n((?:  \S+ \\\n)*)", mk)
+    text = "\n".join([VERILATOR_VERSION, opt, repr(sorted(settings)),
+                      cflags.group(1) if cflags else ""])
+    return names, hashlib.sha1(text.encode()).hexdigest()[:16]
+
+
+def runtime_fetch(cache, obj_dir, top, opt):
+    """Copies the runtime objects that an earlier build of the same key compiled into obj_dir
+    (each with its dependency file), newer than the makefile, so that make takes them as built.
+    Returns the names copied; make compiles the others."""
+    names, key = runtime_objects(obj_dir, top, opt)
+    src = Path(cache) / key
+    copied = []
+    now = time.time()
+    for n in names:
+        files = [f"{n}.o", f"{n}.d"]
+        if not all((src / f).exists() for f in files):
+            continue
+        for f in files:
+            shutil.copyfile(src / f, Path(obj_dir) / f)
+            os.utime(Path(obj_dir) / f, (now, now))
+        copied.append(n)
+    return copied
+
+
+def runtime_store(cache, obj_dir, top, opt):
+    """After a build: keeps each of its runtime objects that the cache does not hold yet under
+    the build's key (written to a temporary name, then renamed)."""
+    names, key = runtime_objects(obj_dir, top, opt)
+    dst = Path(cache) / key
+    with runtime_lock:
+        dst.mkdir(parents=True, exist_ok=True)
+        for n in names:
+            for ext in ("d", "o"):   # the object last: its presence marks the pair complete
+                f = Path(obj_dir) / f"{n}.{ext}"
+                if not f.exists() or (dst / f.name).exists():
+                    continue
+                shutil.copyfile(f, dst / f"{f.name}.tmp")
+                os.replace(dst / f"{f.name}.tmp", dst / f.name)
+
+
+def compile_cpp(obj_dir, top, log, jobs, opt, opt_slow, cache=None):
     """The C++ step of a build: Verilator's makefile with `jobs` compiler processes. The files
     of initial_process_files() go to the makefile's slow list (BUILD_OPT_SLOW, with the slow
-    precompiled header)."""
+    precompiled header). With a cache folder, the runtime library's objects come from an
+    earlier build of the same key when there is one (runtime_fetch), else they are compiled
+    here and kept for the next builds."""
     cmd = ["make", "-C", str(obj_dir), "-f", f"V{top}.mk", "-j", str(jobs), f"OPT_FAST={opt}",
            f"OPT_SLOW={opt_slow}", f"OPT_GLOBAL={opt}"]
-    initial, lists = initial_process_files(obj_dir, top)
+    initial, lists, groups = initial_process_files(obj_dir, top)
     if initial:
-        fast = [n for n in lists["VM_CLASSES_FAST"] if n not in initial]
-        cmd += ["VM_CLASSES_FAST=" + " ".join(fast),
-                "VM_CLASSES_SLOW=" + " ".join(lists["VM_CLASSES_SLOW"] + initial)]
+        fast, slow = move_initial_to_slow(obj_dir, top, lists, initial, groups)
+        cmd += ["VM_CLASSES_FAST=" + " ".join(fast), "VM_CLASSES_SLOW=" + " ".join(slow)]
+    reused = runtime_fetch(cache, obj_dir, top, opt) if cache else []
     with open(log, "a") as fh:
         fh.write(f"run_tests: initial-process files compiled at {opt_slow}: "
                  f"{' '.join(initial) or 'none'}\n")
+        fh.write(f"run_tests: runtime objects from an earlier build: "
+                 f"{' '.join(reused) or 'none'}\n")
         fh.flush()
         code, cpu = run_child(cmd, fh)
+    if code == 0 and cache:
+        runtime_store(cache, obj_dir, top, opt)
     return code == 0, cpu
 
 
@@ -405,7 +520,8 @@ def main():
             lock.notify_all()
         compiled = ok
         if compiled:
-            ok, cpu_cc = compile_cpp(b[1], b[2], log, build_jobs, args.opt, args.opt_slow)
+            ok, cpu_cc = compile_cpp(b[1], b[2], log, build_jobs, args.opt, args.opt_slow,
+                                     build / "vlib")
             cpu += cpu_cc
         with lock:
             build_ok[b[0]] = ok
@@ -493,6 +609,10 @@ def main():
 
     n_pass = n_fail = 0
     unexpected = []
+    # doc/known_issues.rst, the project's one known-issues list, names every entry of
+    # dv/tests/known_issues.txt by its runner name in double back-quotes.
+    rst_file = ROOT / "doc/known_issues.rst"
+    rst = rst_file.read_text() if rst_file.exists() else ""
     for tname in sorted(results):
         ok = results[tname]
         tag = "PASS" if ok else "FAIL"
@@ -501,6 +621,9 @@ def main():
             note = f"  (known issue: {known[tname]})"
             if ok:
                 unexpected.append(f"{tname} passes but is listed in dv/tests/known_issues.txt")
+            if f"``{tname}``" not in rst:
+                unexpected.append(f"{tname} is listed in dv/tests/known_issues.txt but not named"
+                                  f" in doc/known_issues.rst")
         elif not ok:
             unexpected.append(f"{tname} failed: see {args.build}/logs/{tname}.log")
         print(f"{tag} {tname}{note}")
@@ -518,7 +641,7 @@ def main():
     n_bins, n_bins_hit = coverage_report.print_bins(coverage_report.covergroup_bins(dats))
     print(f"cover bins: {n_bins_hit}/{n_bins} hit over {len(dats)} runs (dv/cov/ard_cov.svh)")
     n_known = sum(1 for t in results if t in known and not results[t])
-    print(f"known failing tests (listed in README.md and dv/tests/known_issues.txt): {n_known}")
+    print(f"known failing tests (dv/tests/known_issues.txt, doc/known_issues.rst): {n_known}")
     print(f"tier {args.tier}: {len(results)} runs, {len(build_cpu)} builds, jobs {slots}")
     print(f"time: wall {wall:.0f} s; builds " + ", ".join(
         f"{k} {v:.0f} s" for k, v in sorted(build_time.items(), key=lambda kv: -kv[1]))
