@@ -45,9 +45,14 @@ Missed targets
 
 * Starvation bound at server-rdimm: 286 cycles against 160 (``perf_starve``, above).
 * Sequential reads at server-ddr5: 53.79 % against 90 % (``ddr5_perf_seq``, above).
-* CI time: CI's 30 minutes on an idle 8-core host are not shown on an idle host (every run so
-  far shared its host); the budget is judged by CPU time (``doc/testplan.rst``, "CI and
-  regression", with the measured figures and their trees).
+* CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
+  not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
+  CPU s; the CI tier of ``a797038`` at 2 jobs could not be run whole on the loaded host (its
+  first four builds: 5,077 CPU s, ``unit_cim`` 2,312 of it), and the changes measured since
+  (``unit_cim`` 394 CPU s, the runtime library compiled once, two repeating runs left to the
+  full list) have not been measured in one whole run. CI's 30 minutes on an idle 8-core host
+  are not shown either: every run so far shared its host (``doc/testplan.rst``, "CI and
+  regression").
 * Release layout: ``make pnr`` has laid out 4 of the 16 automotive-x8 units (``ard_timing``,
   ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``); the other 12 have no routed figure (layouts
   stopped for memory or time on the shared host), so routing, DRC and post-route slack of the

@@ -1495,24 +1495,23 @@ knobs and legal shapes the constraints had, uniform over them); no testbench cod
 ``randomize()``, whose constraint solver is a separate process (z3) of each simulation that
 used it, at about 100 calls a second. New testbench code keeps to ``$urandom``.
 
-Budget. CI (``lint``, ``test``, ``elab``, ``formal``) must end within 30 minutes on an idle
-8-core host, so that it ends within 120 minutes on 2 cores. The host is shared with other
-users, whose load inflates every wall time, so the budget is judged by CPU time: at most
-14,400 CPU seconds (8 cores x 30 minutes). A run over 120 minutes on 2 cores does not land,
-so the CI tier aims at about 9,000 CPU seconds for today's content (about 80 minutes on 2
-cores), leaving room for the tests that the server-ddr5 work adds. ``dv/run_tests.py`` reports, beside the
-wall times, the CPU time (user + system) of every build and simulation and of everything each
-waited for (``os.wait4``: Verilator, make and the C++ compiler of a build), and of orphaned
-processes it adopts as a child subreaper (the solver that ``randomize()`` would start is not
-reaped by the simulator); then the total and the estimate on 2 and on 8 idle cores: the total
-spread evenly, or the longest build (its CPU time over 2) plus its longest simulation,
-whichever is longer. ``.ci/run`` runs ``lint``, ``elab`` and ``formal`` side by side (short
-and independent), then ``test`` with the whole machine; every target runs even after a
-failure, and the run fails if any does. It prints each target's wall and CPU time (``os.wait4``
-of its make) and the total; each target's output is in ``build/ci/<target>.log`` and is
-printed when the target ends. ``make lint`` runs its six parts (Verilator and slang on each
-configuration, the format check, the C99 check) side by side, up to ``JOBS`` at once: its wall
-time is that of its longest part, Verilator on server-rdimm.
+Budget. CI (``lint``, ``test``, ``elab``, ``formal``) must end within 30 minutes on an idle 8-core
+host, so that it ends within 120 minutes on 2 cores. The host is shared with other users, whose load
+inflates every wall time, so the budget is judged by CPU time: at most 14,400 CPU seconds (8 cores x
+30 minutes). A run over 120 minutes on 2 cores does not land, so the CI tier aims at about 9,000 CPU
+seconds for today's content (about 80 minutes on 2 cores), leaving room for the tests that the
+server-ddr5 work adds. ``dv/run_tests.py`` reports, beside the wall times, the CPU time (user +
+system) of every build and simulation and of everything each waited for (``os.wait4``: Verilator,
+make and the C++ compiler of a build), and of orphaned processes it adopts as a child subreaper (the
+solver that ``randomize()`` would start is not reaped by the simulator); then the total and the
+estimate on 2 and on 8 idle cores: the total spread evenly, or the longest build (its CPU time over
+2) plus its longest simulation, whichever is longer. ``.ci/run`` runs ``lint``, ``elab`` and
+``formal`` side by side (short and independent), then ``test`` with the whole machine; every target
+runs even after a failure, and the run fails if any does. It prints each target's wall and CPU time
+(``os.wait4`` of its make) and the total; each target's output is in ``build/ci/<target>.log`` and
+is printed when the target ends. ``make lint`` runs its six parts (Verilator and slang on each
+configuration, the format check, the C99 check) side by side, up to ``JOBS`` at once: its wall time
+is that of its longest part, Verilator on server-rdimm.
 
 Where the time goes: the automotive-x8 full list (71 runs, ``dv/run_tests.py --build
 build/<dir> --jobs <n> --tier full --only top.automotive_x8``) before the change to
@@ -1605,6 +1604,25 @@ run of the build folder starts first; in a clean clone the order is ``BUILD_FIRS
 (server-rdimm, the scheduler's and the monitor's benches, automotive-x8), then the other
 benches. Tests start as soon as their build is done, longest first by the previous run's times
 (top-level tests first when there are none).
+
+Measured on tree ``a797038`` (three configurations and 20 unit benches). Its CI tier in one
+slot of 2 jobs on the shared host (``dv/run_tests.py --build build --jobs 2 --build-jobs 2
+--tier ci``), at a load average of 10 to 16, was stopped after its first four builds, as the
+whole tier would not have ended within the session at that load (the runner starts the builds
+first; no simulation had begun): ``unit_sched`` 688 CPU s (Verilator 133), server-rdimm 1,601
+(Verilator 223), ``unit_cim`` 2,312 (Verilator 36) and automotive-x8 476 (Verilator 86). The
+``unit_cim`` figure is the missed search of the output groups ("Build options"): at 2 compile
+slots Verilator wrote both 9 MB files of the monitor bench into its two fast group files, so
+they were compiled at ``-O1``, as CI on a 2-core host (``JOBS=2``, 2 compile slots) would have
+done; the 4-slot run of ``de7e37d`` below, with other groups, measured 820 CPU s.
+
+With the group search and the shared runtime library (tree ``18500da``), the four monitor
+benches (``dv/run_tests.py --build build/x1 --jobs 2 --build-jobs 2 --tier ci --only
+unit.cim``, a clean build folder, the same host): builds ``unit_cim`` 394 CPU s (its 15
+initial-process files at ``-O0``, the runtime objects from ``unit_cim5``), ``unit_cim5`` 102,
+``unit_cim5_rec`` 119, ``unit_cim_pair`` 32; all nine runs passed: ``unit.cim`` seeds 1, 2, 3,
+5 and 6 in 66, 75, 83, 71 and 84 CPU s, ``unit.cim5`` seeds 1 and 2 in 169 and 139,
+``unit.cim5_rec`` seed 1 in 31, ``unit.cim_pair`` seed 1 in 0.
 
 Measured CI and regression times. The CI tier holds 143 top-level runs (all 130 configuration
 and test pairs of the full list's 147) and the unit seeds but arb 5..8, cim 4 and ecc 7 and 23:

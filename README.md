@@ -45,12 +45,14 @@ subchannels (server-ddr5) is partly built for the next release.
   column command per cycle on their earliest legal DFI phases, read/write batching, starvation
   cap with admission throttle, open / closed / adaptive page policy, gear-down, read credits;
   DDR5 two-phase command placement at server-ddr5.
-- **Timing engine** (`ard_timing`, `ard_timing_ddr5`): every DDR4 (DDR5) bank, bank-group and
-  rank constraint from registers, counted in nCK, answers registered per bank and phase.
+- **Timing engine** (`ard_timing`, `ard_timing_ddr5`): every DDR4 bank, bank-group and rank
+  constraint (at DDR5, those of the commands built) from registers, counted in nCK, answers
+  registered per bank and phase.
 - **Refresh and power manager** (`ard_refresh`): per-rank refresh with postponement and pull-in
   to the DDR4 limits, fine-granularity 1x / 2x / 4x and temperature double rate with run-time
   mode change, periodic ZQCS, precharge power-down and self-refresh on idle timers or request,
-  DFI low-power and quiesce handshakes with timeouts. DDR4 only (see the known issues).
+  DFI low-power and quiesce handshakes with timeouts. At DDR5 it issues REFab only (see the
+  known issues).
 - **Command integrity monitor** (`ard_cim`): shadow bank and rank state and its own timing
   counters on the outgoing command stream, with a parity-protected copy of the timing
   registers; flags, and optionally blocks, every checked rule (with the dependents of a blocked
@@ -187,8 +189,9 @@ no negative setup or hold slack at 2500 ps before placement (the largest `ard_po
 cells, +482.6 ps; the tightest `ard_sched` 123,009 cells, +159.2 ps). The automotive-x8 top
 level flat (`ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8 f3ea78b`): 455,022 cells,
 +676.1 ps setup, +48.4 ps hold. `make pnr`: 4 of the 16 automotive-x8 units routed with no DRC
-violation and positive slack at both corners (`ard_scrub`, `ard_dfi_cmd`, `ard_safety`,
-`ard_timing`); the others have no routed figure. `make xcheck` (tree `c343cfa`): all 31
+violation and positive setup and hold slack at both corners (`ard_scrub`, `ard_dfi_cmd`,
+`ard_safety`; `ard_timing` with setup at WC and hold at BC recorded only); the others have no
+routed figure. `make xcheck` (tree `c343cfa`): all 31
 control outputs known for 2,000 cycles after reset, 31 unknown without reset. The two-channel
 top level and the DDR5 channel have not been synthesized.
 
