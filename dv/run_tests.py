@@ -233,6 +233,17 @@ def compile_cpp(obj_dir, top, log, jobs, opt, opt_slow, cache=None):
     return code == 0, cpu
 
 
+def verilator_build(obj_dir, top, file_args, defines, log, jobs, coverage, opt,
+                    opt_slow=BUILD_OPT_SLOW, extra=(), cache=None):
+    """One whole build (verilate, then compile_cpp) with `jobs` compile slots, for a caller
+    that schedules its own builds (dv/mutants/run_mutants.py). Returns (ok, CPU s)."""
+    ok, cpu = verilate(obj_dir, top, file_args, defines, log, jobs, coverage, extra)
+    if ok:
+        ok, cpu_cc = compile_cpp(obj_dir, top, log, jobs, opt, opt_slow, cache)
+        cpu += cpu_cc
+    return ok, cpu
+
+
 def run_child(cmd, fh, timeout=None):
     """Runs cmd with its output to fh; returns (exit code, CPU seconds). The CPU time is the
     user + system time of the child and of every descendant it waited for (os.wait4), so a
