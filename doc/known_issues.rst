@@ -170,7 +170,7 @@ Weaknesses found by reasoning
 * server-ddr5 ``smoke`` seed 2 (full list only) passes while the monitor prints RULE5_RANK
   violations for REF, ACT and WR (a command to a rank it takes as not populated), and the DDR5
   top-level tests do not check the monitor's fault output: the monitor's rank view or the
-  test's rank setting is wrong; not analysed.
+  test's rank setting is wrong; not analysed (seen on tree ``63f596d``, not run since).
 
 Testbench:
 
