@@ -1624,6 +1624,15 @@ initial-process files at ``-O0``, the runtime objects from ``unit_cim5``), ``uni
 5 and 6 in 66, 75, 83, 71 and 84 CPU s, ``unit.cim5`` seeds 1 and 2 in 169 and 139,
 ``unit.cim5_rec`` seed 1 in 31, ``unit.cim_pair`` seed 1 in 0.
 
+Not measured on these trees: a whole CI tier or ``bash .ci/run`` (the host's load left no
+room for one within the session), the simulations of the top-level lists, the CPU time that
+the shared runtime library saves per build, and the runs left to the full list above
+(``unit.cim5`` seed 3 took 121 to 172 CPU s per seed on earlier trees, ``excl`` was not
+measured alone). The last whole run remains the clean-clone ``bash .ci/run`` of ``3f82d73``
+(12,516 CPU s, 8 jobs; below, "Record moved from the README"). A CI run at 2 jobs would
+have added the ``unit_cim`` difference above (2,312 CPU s at 2 compile slots on ``a797038``,
+820 in the 4-slot run of ``de7e37d``), which the group search removes.
+
 Measured CI and regression times. The CI tier holds 143 top-level runs (all 130 configuration
 and test pairs of the full list's 147) and the unit seeds but arb 5..8, cim 4 and ecc 7 and 23:
 206 runs, 12 builds. Clean-clone ``bash .ci/run`` runs before the build changes above (both
