@@ -1624,9 +1624,16 @@ initial-process files at ``-O0``, the runtime objects from ``unit_cim5``), ``uni
 5 and 6 in 66, 75, 83, 71 and 84 CPU s, ``unit.cim5`` seeds 1 and 2 in 169 and 139,
 ``unit.cim5_rec`` seed 1 in 31, ``unit.cim_pair`` seed 1 in 0.
 
+One compile of the runtime library with the builds' flags (``c++ -O1`` of each file alone,
+timed with ``/usr/bin/time`` on the same host): ``verilated`` 8.8 CPU s, ``verilated_dpi`` 3.9,
+``verilated_cov`` 5.4, ``verilated_covergroup`` 3.2, ``verilated_timing`` 2.6,
+``verilated_threads`` 4.0, ``verilated_random`` 6.4: 28 CPU s for a top-level build's set, 31
+for a unit bench's, so the 23 builds of the CI tier compile it once or twice instead of 23
+times, about 600 CPU s less per run.
+
 Not measured on these trees: a whole CI tier or ``bash .ci/run`` (the host's load left no
-room for one within the session), the simulations of the top-level lists, the CPU time that
-the shared runtime library saves per build, and the runs left to the full list above
+room for one within the session), the simulations of the server-rdimm and server-ddr5 lists,
+and the runs left to the full list above
 (``unit.cim5`` seed 3 took 121 to 172 CPU s per seed on earlier trees, ``excl`` was not
 measured alone). The last whole run remains the clean-clone ``bash .ci/run`` of ``3f82d73``
 (12,516 CPU s, 8 jobs; below, "Record moved from the README"). A CI run at 2 jobs would
