@@ -1631,6 +1631,12 @@ timed with ``/usr/bin/time`` on the same host): ``verilated`` 8.8 CPU s, ``veril
 for a unit bench's, so the 23 builds of the CI tier compile it once or twice instead of 23
 times, about 600 CPU s less per run.
 
+The automotive-x8 CI list (87 runs, ``excl`` seed 2 left to the full list) on the automotive-x8
+binary of that ``a797038`` run (``dv/run_tests.py --build build --no-build --jobs 2 --tier ci
+--only top.automotive_x8``): 87 passed, 488 CPU s of simulation (259 s wall); the longest
+``refresh_mode`` 44 CPU s, ``ca_err`` 20 to 28, ``alert_crc_retry`` 22, every other run at
+most 17.
+
 Not measured on these trees: a whole CI tier or ``bash .ci/run`` (the host's load left no
 room for one within the session), the simulations of the server-rdimm and server-ddr5 lists,
 and the runs left to the full list above
