@@ -1682,6 +1682,16 @@ server_rdimm ``rank_mix`` seed 3      ``rank_mix`` seed 1
                                       CRC); random sets also in 2 and 3
 ``unit.ecc`` seeds 7 and 23           seed 1: the vectors are fixed, the seed only draws
                                       the idle gaps
+``unit.cim5`` seed 3                  seed 2: seeds 2 and 3 both run two random timing sets
+                                      (seed 1 the test plan's set, then a random one),
+                                      each seed with every rule planted at least 3 times
+                                      per mode, 20 pair plants and a dependent column
+                                      command as its own minimums
+``excl`` seed 2, each configuration   ``excl`` seed 1 of the same configuration: the
+                                      directed phases are the same, the seed draws only
+                                      the shapes and races of the random phase, whose end
+                                      checks (both answers, both certain predictions,
+                                      the pass and fail counters) every seed meets alone
 ====================================  ===================================================
 
 Shortened in CI (``@ci`` plusargs): ``wdog_refresh`` and ``failsafe_wdog_refresh`` on both
@@ -1700,23 +1710,23 @@ knobs and legal shapes the constraints had, uniform over them); no testbench cod
 ``randomize()``, whose constraint solver is a separate process (z3) of each simulation that
 used it, at about 100 calls a second. New testbench code keeps to ``$urandom``.
 
-Budget. CI (``lint``, ``test``, ``elab``, ``formal``) must end within 30 minutes on an idle
-8-core host, so that it ends within 120 minutes on 2 cores. The host is shared with other
-users, whose load inflates every wall time, so the budget is judged by CPU time: at most
-14,400 CPU seconds (8 cores x 30 minutes), aiming at 8,000 for today's content, so that the
-third configuration and the coming unit benches fit. ``dv/run_tests.py`` reports, beside the
-wall times, the CPU time (user + system) of every build and simulation and of everything each
-waited for (``os.wait4``: Verilator, make and the C++ compiler of a build), and of orphaned
-processes it adopts as a child subreaper (the solver that ``randomize()`` would start is not
-reaped by the simulator); then the total and the estimate on 2 and on 8 idle cores: the total
-spread evenly, or the longest build (its CPU time over 2) plus its longest simulation,
-whichever is longer. ``.ci/run`` runs ``lint``, ``elab`` and ``formal`` side by side (short
-and independent), then ``test`` with the whole machine; every target runs even after a
-failure, and the run fails if any does. It prints each target's wall and CPU time (``os.wait4``
-of its make) and the total; each target's output is in ``build/ci/<target>.log`` and is
-printed when the target ends. ``make lint`` runs its six parts (Verilator and slang on each
-configuration, the format check, the C99 check) side by side, up to ``JOBS`` at once: its wall
-time is that of its longest part, Verilator on server-rdimm.
+Budget. CI (``lint``, ``test``, ``elab``, ``formal``) must end within 30 minutes on an idle 8-core
+host, so that it ends within 120 minutes on 2 cores. The host is shared with other users, whose load
+inflates every wall time, so the budget is judged by CPU time: at most 14,400 CPU seconds (8 cores x
+30 minutes). A run over 120 minutes on 2 cores does not land, so the CI tier aims at about 9,000 CPU
+seconds for today's content (about 80 minutes on 2 cores), leaving room for the tests that the
+server-ddr5 work adds. ``dv/run_tests.py`` reports, beside the wall times, the CPU time (user +
+system) of every build and simulation and of everything each waited for (``os.wait4``: Verilator,
+make and the C++ compiler of a build), and of orphaned processes it adopts as a child subreaper (the
+solver that ``randomize()`` would start is not reaped by the simulator); then the total and the
+estimate on 2 and on 8 idle cores: the total spread evenly, or the longest build (its CPU time over
+2) plus its longest simulation, whichever is longer. ``.ci/run`` runs ``lint``, ``elab`` and
+``formal`` side by side (short and independent), then ``test`` with the whole machine; every target
+runs even after a failure, and the run fails if any does. It prints each target's wall and CPU time
+(``os.wait4`` of its make) and the total; each target's output is in ``build/ci/<target>.log`` and
+is printed when the target ends. ``make lint`` runs its six parts (Verilator and slang on each
+configuration, the format check, the C99 check) side by side, up to ``JOBS`` at once: its wall time
+is that of its longest part, Verilator on server-rdimm.
 
 Where the time goes: the automotive-x8 full list (71 runs, ``dv/run_tests.py --build
 build/<dir> --jobs <n> --tier full --only top.automotive_x8``) before the change to
@@ -1764,8 +1774,22 @@ many compiler processes; each takes 1.2 to 2.2 GB at server-rdimm. Optimization:
   had written them; at ``-O0`` each compiled in 60 CPU s (62 s wall), and with both at ``-O0``
   (the other files as built) seed 1 of ``unit.cim`` ran in 58 CPU s instead of 51, with the
   same check counts (206,983 and 226,561, 0 failed). Only the monitor's bench has such files
-  today; the runner finds them in every build, a new bench's too.
-* Verilator's runtime library at ``-O1``.
+  today; the runner finds them in every build, a new bench's too. Since the builds write their
+  fast files in ``--output-groups`` group files (``V<top>_vm_classes_<n>.cpp``, each including
+  its share of the generated files), the runner searches the members of each group: the
+  search of the makefile's list alone found no such file, so that the CI tier of tree
+  ``a797038`` compiled them at ``-O1`` again (the ``unit_cim`` build: two compile processes of
+  more than 1,000 CPU s each). The members that hold only initial processes are taken out of
+  their group file and compiled at ``-O0`` in a group of their own
+  (``V<top>_vm_classes_init_Slow.cpp``, with the slow precompiled header); the build log
+  names them.
+* Verilator's runtime library at ``-O1``. Its files (``verilated.cpp`` and the others of the
+  makefile's ``VM_GLOBAL_FAST`` and ``VM_GLOBAL_SLOW`` lists) are the same sources compiled with
+  the same command in every build of a run: the first build that needs an object compiles it,
+  the runner keeps it in ``<build>/vlib/<key>`` (the key: the Verilator version and root, the
+  optimization, the build's ``VM_*`` settings but its name, and the user C flags), and every
+  later build of the same key gets a copy, dated after its makefile, so that make takes it as
+  built. The build log says which objects came from an earlier build.
 
 Everything else is the same for every build, a new unit bench's too, and as before: X handling
 stays ``--x-assign unique`` and ``--x-initial unique`` with ``+verilator+rand+reset+2`` and the
@@ -1795,6 +1819,47 @@ run of the build folder starts first; in a clean clone the order is ``BUILD_FIRS
 (server-rdimm, the scheduler's and the monitor's benches, automotive-x8), then the other
 benches. Tests start as soon as their build is done, longest first by the previous run's times
 (top-level tests first when there are none).
+
+Measured on tree ``a797038`` (three configurations and 20 unit benches). Its CI tier in one
+slot of 2 jobs on the shared host (``dv/run_tests.py --build build --jobs 2 --build-jobs 2
+--tier ci``), at a load average of 10 to 16, was stopped after its first four builds, as the
+whole tier would not have ended within the session at that load (the runner starts the builds
+first; no simulation had begun): ``unit_sched`` 688 CPU s (Verilator 133), server-rdimm 1,601
+(Verilator 223), ``unit_cim`` 2,312 (Verilator 36) and automotive-x8 476 (Verilator 86). The
+``unit_cim`` figure is the missed search of the output groups ("Build options"): at 2 compile
+slots Verilator wrote both 9 MB files of the monitor bench into its two fast group files, so
+they were compiled at ``-O1``, as CI on a 2-core host (``JOBS=2``, 2 compile slots) would have
+done; the 4-slot run of ``de7e37d`` below, with other groups, measured 820 CPU s.
+
+With the group search and the shared runtime library (tree ``18500da``), the four monitor
+benches (``dv/run_tests.py --build build/x1 --jobs 2 --build-jobs 2 --tier ci --only
+unit.cim``, a clean build folder, the same host): builds ``unit_cim`` 394 CPU s (its 15
+initial-process files at ``-O0``, the runtime objects from ``unit_cim5``), ``unit_cim5`` 102,
+``unit_cim5_rec`` 119, ``unit_cim_pair`` 32; all nine runs passed: ``unit.cim`` seeds 1, 2, 3,
+5 and 6 in 66, 75, 83, 71 and 84 CPU s, ``unit.cim5`` seeds 1 and 2 in 169 and 139,
+``unit.cim5_rec`` seed 1 in 31, ``unit.cim_pair`` seed 1 in 0.
+
+One compile of the runtime library with the builds' flags (``c++ -O1`` of each file alone,
+timed with ``/usr/bin/time`` on the same host): ``verilated`` 8.8 CPU s, ``verilated_dpi`` 3.9,
+``verilated_cov`` 5.4, ``verilated_covergroup`` 3.2, ``verilated_timing`` 2.6,
+``verilated_threads`` 4.0, ``verilated_random`` 6.4: 28 CPU s for a top-level build's set, 31
+for a unit bench's, so the 23 builds of the CI tier compile it once or twice instead of 23
+times, about 600 CPU s less per run.
+
+The automotive-x8 CI list (87 runs, ``excl`` seed 2 left to the full list) on the automotive-x8
+binary of that ``a797038`` run (``dv/run_tests.py --build build --no-build --jobs 2 --tier ci
+--only top.automotive_x8``): 87 passed, 488 CPU s of simulation (259 s wall); the longest
+``refresh_mode`` 44 CPU s, ``ca_err`` 20 to 28, ``alert_crc_retry`` 22, every other run at
+most 17.
+
+Not measured on these trees: a whole CI tier or ``bash .ci/run`` (the host's load left no
+room for one within the session), the simulations of the server-rdimm and server-ddr5 lists,
+and the runs left to the full list above
+(``unit.cim5`` seed 3 took 121 to 172 CPU s per seed on earlier trees, ``excl`` was not
+measured alone). The last whole run remains the clean-clone ``bash .ci/run`` of ``3f82d73``
+(12,516 CPU s, 8 jobs; below, "Record moved from the README"). A CI run at 2 jobs would
+have added the ``unit_cim`` difference above (2,312 CPU s at 2 compile slots on ``a797038``,
+820 in the 4-slot run of ``de7e37d``), which the group search removes.
 
 Measured CI and regression times. The CI tier holds 143 top-level runs (all 130 configuration
 and test pairs of the full list's 147) and the unit seeds but arb 5..8, cim 4 and ecc 7 and 23:
@@ -1849,6 +1914,159 @@ cores by CPU time; the runner's estimate on 8 idle cores 17.8 minutes, on 2 idle
 coverage``) of tree ``de7e37d`` was started after that CI tier run, in the same slot (``nice -n
 19``, ``JOBS=2``), and stopped before its first build ended, to give the host to the clean-clone
 CI run above: no result of ``make regress`` is recorded for this tree.
+
+Record moved from the README
+----------------------------
+
+The run histories that the README held until it was shortened, as they stood there (each names its
+tree; later trees may differ).
+
+CI runs:
+
+Earlier, ``bash .ci/run`` from a clean clone (tree ``58f1ce0``) ran lint and the 171 tests in 55
+minutes on the 8-core host, two thirds of the simulation CPU in the constraint solver that
+``randomize()`` starts (automotive-x8: 2,073 of 3,080 CPU s); the testbench now draws with
+``$urandom``, and the automotive-x8 list takes 939 CPU s. A clean-clone ``bash .ci/run`` of tree
+``f923607`` (``JOBS=8``, empty HOME, on the 8-core host while a second CI run and other builds
+shared it): lint, test, elab and formal passed; 201 of 202 test runs passed and ``perf_starve``
+failed as listed; 9,767 CPU s in all (test 9,236 CPU s, builds 2,417 CPU s of it for the command
+monitor's unit bench and 1,553 CPU s for the server-rdimm top level), 37 minutes of wall time on the
+shared host; by its CPU time 20 minutes on 8 idle cores and 81 minutes on 2 (CPU / 2), within CI's
+budget. The command monitor's unit bench, which before ran every seed into the 1800 s guard, takes
+57 to 80 CPU s a seed. The same run of tree ``3d461dc`` (with the rebuilt scheduler and its unit
+bench, started beside the first): 204 of 206 test runs passed; ``perf_starve`` failed as listed and
+server-rdimm ``wr_recovery`` seed 1 failed its own coverage minimum (4 RDAs inside a write recovery,
+at least 8 needed; no rule was violated), after which the test's rounds per port went from 200 to
+600 (then all four ``wr_recovery`` runs passed, ``dv/run_tests.py --only wr_recovery``: 27 and 44
+RDAs inside a write recovery at server-rdimm); test stage 11,559 CPU s (builds 7,035, of it 1,026
+for the scheduler's unit bench); lint, elab and formal passed; in all 12,272 CPU s, 102 minutes on 2
+cores by CPU time (within the 120-minute limit, with little margin). Since then the builds compile
+Verilator's run-once (``__Slow``) files and the monitor bench's initial-process files at ``-O0``
+(the rest stays ``-O1``), Verilator's own step holds one slot of the runner instead of a whole
+build's, the costliest build starts first, lint runs its parts side by side and ``.ci/run`` runs
+lint, elab and formal side by side before test (``doc/testplan.rst``, "CI and regression"). The CI
+tier of that tree (``de7e37d``, one machine slot over 4 cores, ``dv/run_tests.py --build build
+--jobs 4 --build-jobs 4 --tier ci``, shared host): 205 of 206 runs passed and ``perf_starve`` failed
+as listed; 8,137 CPU s (11,559 at ``3d461dc``): builds 4,679 (``unit_cim`` 820 instead of 2,517,
+server-rdimm 1,732 instead of 1,982, ``unit_sched`` 745 instead of 1,026), simulations 3,459; with
+lint (250 CPU s), elab (162), formal (124) and the vector check (90), measured apart on the same
+tree, CI takes about 8,760 CPU s, 73 minutes on 2 cores by CPU time. A clean-clone ``bash .ci/run``
+of tree ``8251320`` (these CI changes with the DDR5 unit benches ``unit.timing5``, ``unit.cim5``,
+``unit.dpath5``, ``unit.amap5``, ``unit.arb_ch2`` and ``unit.ddr5_model`` added; ``JOBS=8``, empty
+HOME, on the 8-core host while a synthesis, a layout and a top-level synthesis shared it): lint,
+test, elab and formal passed; 228 of 229 test runs passed and ``perf_starve`` failed as listed; lint
+254 CPU s (201 s wall), test 8,682 (2,197), elab 165 (161), formal 145 (140); in all 9,246 CPU s and
+2,399 s (40 minutes) of wall time on the shared host, 77 minutes on 2 cores by CPU time; the
+runner's estimate on 8 idle cores 17.8 minutes (the longest build and its test). The clean-clone
+``bash .ci/run`` of tree ``3f82d73`` (server-ddr5 added: its lint, elab, top-level build and 10 CI
+runs, and the unit benches ``unit.sched5``, ``unit.cim5_rec``, ``unit.chan5``, ``unit.wrrd5``; empty
+HOME, ``JOBS=8``, on the 8-core host while other unit runs shared it): lint, elab, formal and test
+passed; 244 of 247 test runs passed, and ``perf_starve``, ``ddr5_perf_seq`` and ``unit.wrrd5`` seed
+1 failed as listed then (the last was a bench fault, fixed since, ``doc/units/rdret.rst``); lint 412
+CPU s, test 11,607 (builds 7,039: server-ddr5
+
+Formal and mutants:
+
+Formal (``make formal JOBS=2``, tree ``d2392fd``, through the flow slot on the shared host): every
+task passed, the refresh-debt proof ``ard_refresh_rank`` included. Proof times per task (sby's
+elapsed clock), seconds: ard_age_matrix N 4 / 8: 2 / 7; ard_queue_age2 4 / 8: 2 / 7; ard_cim_hist
+35; ard_rdq 4 / 8 entries: 5 / 14; ard_rdret_hold 2 / 4; ard_refresh_rank 2; ard_sched 17;
+ard_port_freelist 10; ard_rr_arb 2 / 2 / 3; ard_sync_fifo 2 / 25. The whole target took 2 min 12 s
+of wall time. An earlier run of the target (tree ``c6035cd``, load average 30 to 40) took 38 min 43
+s, most of it in reading the design under that load.
+
+Mutants (``make mutants JOBS=2``, the 30 planted test bugs of ``dv/mutants/mutants.txt``, run whole
+on a clean working tree at commit ``c56f39e``, then again at ``0f7438a`` with the table's results,
+where it exited 0): 30 killed, 0 survived, 0 waived, 0 not judged in each run (every test passed
+without its fault); 39 and 47 minutes of wall time with 2 jobs on the shared host, 1239 s and 1978 s
+of it the server-rdimm schema build.
+
+Known issues as the README recorded them (each is now a line of ``doc/known_issues.rst``):
+
+
+* Largest request wait (target 160 with a cap of 128, perf_starve): 286 cycles with the rebuilt
+  scheduler (reads 242, writes 286; tree ``e6aa073``, ``dv/run_tests.py --only top.server_rdimm``),
+  220 cycles before the rebuild. The rebuild's queues hold the wait counters while the entry's rank
+  is in refresh and its batches end within 8 commands or 32 cycles for a starved entry of the other
+  direction; before it, two attempts (ending batches at once for starved entries, a batch time
+  limit, starved rows holding their bank, an admission hold while an entry is starved) gave 204
+  cycles and were removed (scheduler page). Measured again at tree ``e69c2bc`` (``dv/run_tests.py
+  --only top.server_rdimm.perf_starve``): 286 cycles. A per-cycle trace (scheduler page, "Starvation
+  bound under full load") shows the largest wait's mechanism: a starved write and a starved read of
+  one bank and different rows close each other's row (a starved miss may close a bank that a starved
+  entry of the other direction opened, and the batches end every 8 commands while both directions
+  are starved), four ACT/PRE round trips with nothing served; the service after the cap (16 to 29
+  cycles) leaves no room for one. The remedy outlined there is not built; the test stays listed.
+* CI's 30 minutes on an idle 8-core host are not shown: no run was made on an idle host, and the
+  shared host's wall times were 37 and 50 minutes (trees ``f923607`` and ``3d461dc``, 9,767 and
+  12,272 CPU s, "Build and test"). By CPU time the budget (14,400 CPU s) holds, but the aim of about
+  8,000 CPU s for today's content is missed: tree ``de7e37d`` takes about 8,760 CPU s (test 8,137 of
+  it, measured on 4 cores of the shared host, 4,545 s of wall time), and the clean-clone ``.ci/run``
+  of ``8251320``, with six DDR5 unit benches more, 9,246 CPU s and 40 minutes of wall time on the
+  shared 8-core host (77 minutes on 2 cores by CPU time). The longest steps are the server-rdimm
+  build (1,732 CPU s, of it 223 in Verilator's own step) and its simulations. With server-ddr5 (tree
+  ``3f82d73``) the run takes 12,516 CPU s (104 minutes on 2 cores by CPU time), 44 minutes of wall
+  time on the shared 8-core host.
+* Coverage and mutants are not in CI: a coverage build of one top-level configuration takes about 25
+  minutes of Verilator alone; coverage measured on the automotive-x8 tests only (lines 93.1 %,
+  branches 91.3 %, ``make coverage`` on an earlier tree; server-rdimm and unit tests not included).
+  ``make coverage`` now also checks the 90 % figure in every module of ``rtl/`` (a module without a
+  coverage point fails) and reports the functional bins sampled inside the units
+  (``dv/cov/ard_cov_bind.sv``: alert recovery, refresh, low-power, scrub, error-log and fault-source
+  bins); it has not been run whole with them, so no per-module table exists yet. A scratch run of 13
+  automotive-x8 tests (not the suite) left bins missed that those tests do not aim at (for example a
+  PREA from the refresh manager, the replay gap, power-down in 2x and 4x, write-buffer and encoder
+  faults at the error log). Mutants (``dv/mutants/mutants.txt``): ``make mutants JOBS=2``, run whole
+  on clean working trees at commits ``c56f39e`` and ``0f7438a``, killed all 30 each time (0
+  survived, 0 waived, 0 not judged; figures in "Measured results"); the target takes 39 to 47
+  minutes with 2 jobs, about half of it the server-rdimm schema build, for M21 alone. Four drawn
+  lines (M13, M19, M27, M29) had changed since the draw and are restated in the table at their
+  current place with the same fault; a later change to a mutated line makes its old text vanish
+  again, which the target reports.
+
+* server-ddr5, first top-level runs (tree of this README, ``dv/run_tests.py --tier full --only
+  top.server_ddr5``): 18 of 19 runs pass (smoke, ddr5_rand_mix, decerr, backpressure, reset,
+  ddr5_dev_fault, ddr5_addr_half, ddr5_swap, regs_ddr5); ``ddr5_perf_seq`` misses its target (53.79
+  % of cycles with data over both subchannels, 0.538 each, target >= 90 %; listed): the device model
+  counts about one ACT and one PRE per 8.8 RDs, so the four ports' streams meet in the same banks on
+  different rows (the DDR5 default map hashes no bank bits, the DDR4 default does); not confirmed,
+  no attempt at the figure yet. Not tested at server-ddr5: ALERT_n, CA parity errors and the
+  recovery at the top level (the test PHY raises no ALERT_n; ``unit.cim5_rec`` covers the monitor
+  alone), PHY updates, the other perf figures (2:1 with CRC: DDR5 write CRC is not built; random
+  reads; REFsb against REFab: REFsb is not built; idle latency, target 13 cycles), scrub and
+  error-log paths, exclusive access, secure regions. ``smoke`` seed 2 at server-ddr5 passes while
+  the monitor prints RULE5_RANK violations for REF, ACT and WR (a command to a rank it takes as not
+  populated) and the test does not fail on monitor violations: the monitor's rank view or the test's
+  rank setting is wrong (not analysed), and the DDR5 tests do not check the monitor's fault output.
+  ``unit.sched5`` seeds 3 and 6 exceed the bench's starvation bound (124 and 145 cycles against 112
+  with a cap of 48; listed), and ``unit.cim5_rec`` seed 2 (full list only) misses its own coverage
+  minimum of blocked dependents with no failed check (listed; it passed before the merge of the DDR5
+  work). The DDR5 read data enable exists twice (``ard_channel_ddr5_dfi`` in the channel,
+  ``ard_rdret_rden_ddr5`` used by ``unit.wrrd5``). The ports' reorder buffer has one 64 x 512 RAM
+  bank per channel at server-ddr5 (two per port). Diagnostic injection's codeword select at DDR5 is
+  ``inject.pin[6]`` (no register field of its own). Not synthesized at server-ddr5: the top level,
+  the channel, ``ard_wrpath`` and ``ard_rdret``; ``ard_cim`` at server-ddr5: 71,444 cells, +193.2 ps
+  setup, +100.6 ps hold (``syn/run_unit.sh ard_cim server_ddr5 af5ca2b`` with ``ARD_MAKE_ARGS=
+  "ARD_CFG_server_ddr5=ard_ddr5_pkg::CFG_SERVER_DDR5_CTRL"``, ``doc/units/cim.rst``).
+
+* Exclusive monitor and secure regions: ``excl`` (seeds 1 and 2), ``sec`` and ``unit.excl`` (seeds 1
+  to 4) run in CI on both configurations; the in-flight count of the scrub unit's quiesce drain did
+  not end a failing exclusive write's dropped line at first (its assertion stopped ``excl``), fixed
+  in the tree that adds this line (``excl`` seeds 1 and 2 pass on it at both configurations, with
+  ``seq_upd`` and the ``scrub`` tests).
+
+* Scheduler unit bench (``unit.sched``): the suite's seeds 1 to 4 pass on both configurations
+  (largest waits in the bench: server-rdimm 111 cycles with a cap of 48, 160 with a cap of 128;
+  automotive-x8 105 with a cap of 48). An earlier scratch build of the automotive-x8 half alone,
+  with other settings per seed, missed the bench's bound (the cap plus 64 cycles) in seeds 5, 6 and
+  8 (every violation a write, seed 5 with a cap of 128: 195 cycles against 192); those settings are
+  not among the suite's seeds and the cause was not analysed.
+
+* The rebuilt scheduler: the automotive-x8 and server-rdimm top-level lists and ``unit.sched`` ran
+  on tree ``e6aa073`` (scheduler page, "What was run"). Not run on it: coverage, mutants, ``make
+  formal`` whole (only the age-matrix, read-queue and scheduler-credit proofs). The changed queues
+  (``ard_rdq``, ``ard_wrq``: bank decode at insertion, wait-counter pause) have not been
+  synthesized.
 
 Measured so far
 ===============
