@@ -63,11 +63,13 @@ module ard_sched_pick
   output logic                                o_col_valid,
   output logic [$clog2(N)-1:0]                o_col_idx,
   output logic [$clog2(CFG.NUM_GBANKS)-1:0]   o_col_bank,
+  output logic                                o_col_starved, // the winner is starved
   // Row pick
   output logic                                o_row_valid,
   output logic [$clog2(N)-1:0]                o_row_idx,
   output logic [$clog2(CFG.NUM_GBANKS)-1:0]   o_row_bank,
-  output logic                                o_row_act      // 1: ACT, 0: PRE
+  output logic                                o_row_act,     // 1: ACT, 0: PRE
+  output logic                                o_row_starved  // the winner is starved
 );
 
   localparam int unsigned NR = CFG.NUM_RANKS;
@@ -247,7 +249,9 @@ module ard_sched_pick
       o_col_bank[b] = |col_bit;
       o_row_bank[b] = |row_bit;
     end
-    o_row_act   = (row_gnt & act_req) != '0;
+    o_row_act     = (row_gnt & act_req) != '0;
+    o_col_starved = (col_gnt & i_starved) != '0;
+    o_row_starved = (row_gnt & i_starved) != '0;
     o_col_valid = col_any;
     o_row_valid = row_any;
   end
