@@ -46,6 +46,8 @@ module ard_sched
   input  logic [CFG.RDQ_DEPTH-1:0][CFG.RDQ_DEPTH-1:0]         i_rq_older,
   input  logic [CFG.RDQ_DEPTH-1:0][CFG.RDQ_DEPTH-1:0]         i_rq_same_older,
   input  logic [CFG.RDQ_DEPTH-1:0]                            i_rq_starved,
+  // Wait above starve_prep (left open: no preparation ahead of the cap)
+  input  logic [CFG.RDQ_DEPTH-1:0]                            i_rq_prep = '0,
   // verilator lint_off UNUSEDSIGNAL
   // (batching looks at pending reads, not at the read-queue level)
   input  logic [CFG.RQ_IDX_W:0]                               i_rq_count,
@@ -65,6 +67,8 @@ module ard_sched
   input  logic [CFG.WRQ_DEPTH-1:0][CFG.WRQ_DEPTH-1:0]         i_wq_older,
   input  logic [CFG.WRQ_DEPTH-1:0][CFG.WRQ_DEPTH-1:0]         i_wq_same_older,
   input  logic [CFG.WRQ_DEPTH-1:0]                            i_wq_starved,
+  // Wait above starve_prep (left open: no preparation ahead of the cap)
+  input  logic [CFG.WRQ_DEPTH-1:0]                            i_wq_prep = '0,
   input  logic [CFG.WQ_IDX_W:0]                               i_wq_count,
   // Timing engine answers (for a command registered two cycles from now)
   input  phase_ok_t [CFG.NUM_GBANKS-1:0]                      i_act_ok,
@@ -187,8 +191,6 @@ module ard_sched
   logic [NB-1:0]               need_row;
   logic [NB-1:0]               rq_own_this;
   logic [NB-1:0]               rq_own_other;
-  logic [NB-1:0]               rq_st_ready;  // a starved hit whose bank lets it be served
-  logic [NB-1:0]               wq_st_ready;
   logic [NR*NBG-1:0]           rq_starved_col_grp;
   logic [NR*NBG-1:0]           wq_starved_col_grp;
   logic [NR-1:0]               rq_starved_act_rank;
@@ -209,6 +211,8 @@ module ard_sched
   logic [RD-1:0]               rq_cand_hit;
   logic [WD-1:0]               wq_cand_hit;
   logic [RD-1:0]               rq_urgent;
+  logic [RD-1:0]               rq_aged;      // starved or past the preparation age
+  logic [WD-1:0]               wq_aged;
   logic [WD-1:0]               wq_urgent;
   // Stage 1 registered per bank
   logic [NB-1:0]               rq_col_n;
@@ -392,6 +396,12 @@ module ard_sched
     end
   end
 
+  // Early preparation: an entry past starve_prep (or starved) takes part in the banks'
+  // preparation (the per-bank summaries, the owner, the stage-1 classes and the stage-2
+  // protection); the starvation cap alone decides the pick order and the batches.
+  assign rq_aged = i_rq_starved | i_rq_prep;
+  assign wq_aged = i_wq_starved | i_wq_prep;
+
   // Urgent QoS (AxQOS 8..15)
   always_comb begin
     for (int i = 0; i < RD; i++) begin
@@ -414,6 +424,7 @@ module ard_sched
     .i_row_hit       (i_rq_row_hit),
     .i_open          (i_rq_open),
     .i_starved       (i_rq_starved),
+    .i_aged          (rq_aged),
     .i_urgent        (rq_urgent),
     .i_bank_oh       (i_rq_bank_oh),
     .i_same_older    (i_rq_same_older),
@@ -441,6 +452,7 @@ module ard_sched
     .i_row_hit       (i_wq_row_hit),
     .i_open          (i_wq_open),
     .i_starved       (i_wq_starved),
+    .i_aged          (wq_aged),
     .i_urgent        (wq_urgent),
     .i_bank_oh       (i_wq_bank_oh),
     .i_same_older    (i_wq_same_older),
@@ -467,7 +479,7 @@ module ard_sched
     .i_retry    (i_rq_retry),
     .i_row_hit  (i_rq_row_hit),
     .i_bank_oh  (i_rq_bank_oh),
-    .i_starved  (i_rq_starved),
+    .i_starved  (rq_aged),
     .i_cand_hit (rq_cand_hit),
     .o_hit      (hit_rd),
     .o_hit_two  (two_rd),
@@ -483,7 +495,7 @@ module ard_sched
     .i_retry    ('0),
     .i_row_hit  (i_wq_row_hit),
     .i_bank_oh  (i_wq_bank_oh),
-    .i_starved  (i_wq_starved),
+    .i_starved  (wq_aged),
     .i_cand_hit (wq_cand_hit),
     .o_hit      (hit_wr),
     .o_hit_two  (two_wr),
@@ -527,10 +539,6 @@ module ard_sched
   always_comb begin
     rq_own_this  = own_v & ~own_wr;
     rq_own_other = own_v & own_wr;
-    // A starved hit can take its column command unless the other direction owns the bank and
-    // needs a new row (rank blocks and timing aside, which pass)
-    rq_st_ready  = hit_st_rd & ~(rq_own_other & need_row);
-    wq_st_ready  = hit_st_wr & ~(rq_own_this & need_row);
   end
 
   // Page policy: auto-precharge on the column command, early-close PRE of an idle bank
@@ -733,7 +741,7 @@ module ard_sched
     .o_col_valid        (rc_valid),
     .o_col_idx          (rc_idx),
     .o_col_bank         (rc_bank),
-    .o_col_starved      (rc_st),
+    .o_col_aged         (rc_st),
     .o_row_valid        (rr_valid),
     .o_row_idx          (rr_idx),
     .o_row_bank         (rr_bank),
@@ -769,7 +777,7 @@ module ard_sched
     .o_col_valid        (wc_valid),
     .o_col_idx          (wc_idx),
     .o_col_bank         (wc_bank),
-    .o_col_starved      (wc_st),
+    .o_col_aged         (wc_st),
     .o_row_valid        (wr_valid),
     .o_row_idx          (wr_idx),
     .o_row_bank         (wr_bank),
@@ -1064,10 +1072,10 @@ module ard_sched
   // directions are prepared side by side by the row slot, and the batch goes to the first that
   // can be served, so the batches do not alternate while neither can.
   always_comb begin
-    rd_st_hold = (rq_st_ready != '0) || (act_st_r[0] && !act_st_wr_r[0]) ||
-                 (act_st_r[1] && !act_st_wr_r[1]);
-    wr_st_hold = (wq_st_ready != '0) || (act_st_r[0] && act_st_wr_r[0]) ||
-                 (act_st_r[1] && act_st_wr_r[1]);
+    rd_st_hold = ((i_rq_pending & i_rq_starved & i_rq_row_hit & ~i_rq_retry) != '0) ||
+                 (act_st_r[0] && !act_st_wr_r[0]) || (act_st_r[1] && !act_st_wr_r[1]);
+    wr_st_hold = ((i_wq_pending & i_wq_starved & i_wq_row_hit) != '0) ||
+                 (act_st_r[0] && act_st_wr_r[0]) || (act_st_r[1] && act_st_wr_r[1]);
   end
 
   always_comb begin

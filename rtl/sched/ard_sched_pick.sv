@@ -32,7 +32,8 @@ module ard_sched_pick
   input  logic [N-1:0]                        i_act,
   input  logic [N-1:0]                        i_pre,
   input  logic [N-1:0]                        i_starved,
-  input  logic [N-1:0]                        i_cls_x,     // starved or in retry
+  input  logic [N-1:0]                        i_cls_x,     // aged (starved or past the
+                                                           // preparation age) or in retry
   input  logic [N-1:0]                        i_urgent,
   // Queue view (current)
   input  logic [N-1:0]                        i_pending,
@@ -63,7 +64,7 @@ module ard_sched_pick
   output logic                                o_col_valid,
   output logic [$clog2(N)-1:0]                o_col_idx,
   output logic [$clog2(CFG.NUM_GBANKS)-1:0]   o_col_bank,
-  output logic                                o_col_starved, // the winner is starved
+  output logic                                o_col_aged,    // the winner is aged
   // Row pick
   output logic                                o_row_valid,
   output logic [$clog2(N)-1:0]                o_row_idx,
@@ -194,18 +195,32 @@ module ard_sched_pick
       yield_act = i_starved_act_rank[rk];
       col_req[i] = i_col[i] && i_pending[i] && i_col_en && !col_blk &&
                    !(i_x1_issue_valid && (i_x1_issue_idx == IW'(i))) &&
-                   (i_starved[i] || !yield_col);
+                   (i_cls_x[i] || !yield_col);
       act_req[i] = i_act[i] && i_pending[i] && !act_blk && (i_cls_x[i] || !yield_act);
       pre_req[i] = i_pre[i] && i_pending[i] && !(row_blk || c_sb || (xr_pre && r_sr && fp_sr));
     end
     row_req = act_req | pre_req;
   end
 
-  // Priority: the highest class present (starved, then urgent, then any), then age
+  // Priority: the highest class present (starved, then urgent, then any), then age; the row
+  // pick puts the entries past the preparation age (or in retry) between starved and urgent,
+  // so that their banks are prepared ahead of the cap.
   function automatic logic [N-1:0] narrow(input logic [N-1:0] req, input logic [N-1:0] st,
                                           input logic [N-1:0] ur);
     if ((req & st) != '0) begin
       return req & st;
+    end else if ((req & ur) != '0) begin
+      return req & ur;
+    end
+    return req;
+  endfunction
+
+  function automatic logic [N-1:0] narrow_row(input logic [N-1:0] req, input logic [N-1:0] st,
+                                              input logic [N-1:0] ag, input logic [N-1:0] ur);
+    if ((req & st) != '0) begin
+      return req & st;
+    end else if ((req & ag) != '0) begin
+      return req & ag;
     end else if ((req & ur) != '0) begin
       return req & ur;
     end
@@ -227,7 +242,7 @@ module ard_sched_pick
   ard_age_pick #(
     .N(N)
   ) u_row_pick (
-    .i_req       (narrow(row_req, i_starved, i_urgent)),
+    .i_req       (narrow_row(row_req, i_starved, i_cls_x, i_urgent)),
     .i_older     (i_older),
     .o_gnt       (row_gnt),
     .o_gnt_idx   (o_row_idx),
@@ -250,7 +265,7 @@ module ard_sched_pick
       o_row_bank[b] = |row_bit;
     end
     o_row_act     = (row_gnt & act_req) != '0;
-    o_col_starved = (col_gnt & i_starved) != '0;
+    o_col_aged    = (col_gnt & i_cls_x) != '0;
     o_row_starved = (row_gnt & i_starved) != '0;
     o_col_valid = col_any;
     o_row_valid = row_any;
