@@ -1,18 +1,18 @@
 // ard_sched: FR-FCFS command scheduler.
 // Function: stage 1 forms per bank and queue the eligibility classes (ard_sched_elig: timing
-// answers with the command in the output register at distance 2, bank state, blocks,
-// summaries) and the bank's candidates, its oldest pending row hit and oldest pending miss
-// (ard_sched_cand), registered per entry with their class bit. Stage 2 (ard_sched_pick per
-// queue) applies the output register's command again at distance 1 through per-relation
-// answers and picks across the candidates (starved oldest first, then urgent QoS, then age):
-// one row command (maintenance first, then ACT or PRE of the batch direction, then the other
-// direction, then an early-close PRE) and one column command (RD/RDA/WR/WRA of the batch
-// direction), each on its earliest legal phase, never on the same phase, never to the same
-// bank. The picks give entry and bank indices; the addresses are read by index after the
-// output register (ard_sched_out). Batching with watermarks and minimum batch sizes, open /
-// closed / adaptive page policy, gear-down, read-return credits, maintenance drain
-// (ard_sched_mnt), refresh windows for the queues' wait counters (ard_sched_rfw). CFG.PROTO:
-// at DDR5, two-phase commands in disjoint windows, the DDR5 in-flight floors, no gear-down.
+// answers with the command in the output register at distance 2, bank state, blocks, summaries,
+// the bank's owner of aged entries, ard_sched_own) and the bank's candidates, its oldest pending
+// row hit and oldest pending miss (ard_sched_cand), registered per entry with their class bit.
+// Stage 2 (ard_sched_pick per queue) applies the output register's command again at distance 1
+// and picks across the candidates (starved oldest first, then urgent QoS, then age): one row
+// command (maintenance, a starved entry's, the batch direction's, the other direction's, an
+// early-close PRE) and one column command (RD/RDA/WR/WRA of the batch direction), each on its
+// earliest legal phase, never on the same phase, never to the same bank. The picks give entry
+// and bank indices; addresses are read by index after the output register (ard_sched_out).
+// Batching with watermarks and minimum batch sizes (a starved entry ends a batch at once), page
+// policy, gear-down, read-return credits, maintenance drain (ard_sched_mnt), refresh windows for
+// the queues' wait counters (ard_sched_rfw), admission throttle (ard_sched_adm). CFG.PROTO: at
+// DDR5, two-phase commands in disjoint windows, the DDR5 in-flight floors, no gear-down.
 // Latency: queue view and timing answers of cycle c to o_row_cmd / o_col_cmd in cycle c+2.
 // Handshakes: maintenance requests valid/ack (ack pulses when the command is in o_row_cmd);
 // queue updates and broadcasts are pulses aligned with o_row_cmd / o_col_cmd; the row-hit event

@@ -96,7 +96,7 @@ module ard_sched_pick
   logic                       fa_sr;         // ACT target, same rank, other bank group
   logic                       fp_sr;         // PRE target, same rank (DDR5 tPPD)
   logic [NR-1:0]              col_starved_rank;
-  logic [NR-1:0]              col_yield_other;  // a starved column candidate in another rank
+  logic [NR-1:0]              col_yield_other;  // an aged column candidate in another rank
   logic [N-1:0]               col_req;
   logic [N-1:0]               act_req;
   logic [N-1:0]               pre_req;
@@ -147,11 +147,12 @@ module ard_sched_pick
     fp_sr  = i_ft1.pp_sr[i_x1_row.phase].blocked;
   end
 
-  // Starvation protection: a starved entry that is legal in stage 1 can still be blocked in
-  // stage 2 by the previous pick (tCCD_L of its bank group, the rank-switch gap, tRRD, tFAW),
-  // and younger picks of that kind could repeat the block every cycle. A candidate that is not
-  // starved therefore yields when it would block such an entry: a column command of the starved
-  // entry's bank group or of another rank, an ACT of the starved ACT's rank.
+  // Starvation protection: an aged entry (starved or past the preparation age) that is legal
+  // in stage 1 can still be blocked in stage 2 by the previous pick (tCCD_L of its bank group,
+  // the rank-switch gap, tRRD, tFAW), and younger picks of that kind could repeat the block
+  // every cycle. A candidate that is not aged therefore yields when it would block such an
+  // entry: a column command of the aged entry's bank group or of another rank, an ACT of the
+  // aged ACT's rank (the per-group and per-rank inputs come from the aged summaries).
   always_comb begin
     for (int k = 0; k < NR; k++) begin
       col_starved_rank[k] = i_starved_col_grp[k*NBG+:NBG] != '0;
