@@ -1,12 +1,12 @@
 // ard_rdq: read queue.
-// Function: entries in flops (line address, port, reorder slot, QoS, kind, state pending /
-// issued / retry), an age matrix with two inserts per cycle, per-entry wait counters with a
-// starvation flag (waiting longer than starve_cap cycles, not counting while the entry's rank
-// is in refresh) and a preparation flag (longer than starve_prep cycles), per-bank row-hit and bank-open tags kept up to date from the scheduler's row
-// open/close broadcasts, the bank of every entry decoded at insertion (one-hot, and the
-// same-bank age relation for the scheduler's per-bank candidates), reserved entries for RMW
-// and scrub reads enforced at insertion: port reads never take the last free entries still
-// reserved (rsv_rmw + rsv_scrub less the RMW and scrub reads already held).
+// Function: entries in flops (line address, port, reorder slot, QoS, kind, state pending / issued /
+// retry), an age matrix with two inserts per cycle, per-entry wait counters with a starvation flag
+// (waiting longer than starve_cap cycles, not counting while the entry's rank is in refresh) and a
+// preparation flag (longer than starve_prep cycles), per-bank row-hit and bank-open tags kept up to
+// date from the scheduler's row open/close broadcasts, the bank of every entry decoded at insertion
+// (one-hot, and the same-bank age relation for the scheduler's per-bank candidates), reserved
+// entries for RMW and scrub reads enforced at insertion: port reads never take the last free
+// entries still reserved (rsv_rmw + rsv_scrub less the RMW and scrub reads already held).
 // States: pending -> issued (scheduler issue) -> free (retire) or retry (retry); retry ->
 // pending once an ACT reopens the entry's row after the retry (forced row reopen).
 // Latency: an insert is visible to the CAM and the scheduler in the next cycle; o_ins_hit gives

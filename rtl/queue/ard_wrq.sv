@@ -1,12 +1,12 @@
 // ard_wrq: write queue.
 // Function: entries in flops (line address, port, QoS, state pending / issued / retiring,
-// whole-line flag, youngest-of-line flag, wait vectors on older same-line reads and writes),
-// an age matrix, wait counters with starvation and preparation flags (starve_cap, starve_prep;
-// held while the entry's rank is in refresh), row-hit and bank-open tags, the bank of every entry decoded at insertion (one-hot,
-// and the same-bank age relation for the scheduler's per-bank candidates), RMW read requests
-// for partial lines (oldest first, one at a time), and retirement wr_retire_dly cycles after
-// issue (the alert window), never while a forward from the entry's write-buffer line is
-// pending and never while the alert recovery holds retirement. Entry i owns write-buffer line i.
+// whole-line flag, youngest-of-line flag, wait vectors on older same-line reads and writes), an age
+// matrix, wait counters with starvation and preparation flags (starve_cap, starve_prep; held while
+// the entry's rank is in refresh), row-hit and bank-open tags, the bank of every entry decoded at
+// insertion (one-hot, and the same-bank age relation for the scheduler's per-bank candidates), RMW
+// read requests for partial lines (oldest first, one at a time), and retirement wr_retire_dly
+// cycles after issue (the alert window), never while a forward from the entry's write-buffer line
+// is pending and never while the alert recovery holds retirement. Entry i owns write-buffer line i.
 // States: pending -> issued (scheduler issue; the retire delay counts down) -> retiring (delay
 // over) -> free (retire pulse, at most one per cycle); issued or retiring -> pending when the
 // alert recovery re-pends the entry (its WR was inside an alert window or blocked).

@@ -1,10 +1,10 @@
 // ard_sched: FR-FCFS command scheduler.
 // Function: stage 1 forms per bank and queue the eligibility classes (ard_sched_elig: timing
 // answers with the command in the output register at distance 2, bank state, blocks, summaries,
-// the bank's owner of aged entries, ard_sched_own) and the bank's candidates, its oldest pending
+// the bank's owner of starved entries, ard_sched_own) and the bank's candidates, its oldest pending
 // row hit and oldest pending miss (ard_sched_cand), registered per entry with their class bit.
 // Stage 2 (ard_sched_pick per queue) applies the output register's command again at distance 1
-// and picks across the candidates (starved oldest first, then urgent QoS, then age): one row
+// and picks across the candidates (starved, then aged, then urgent QoS, then age): one row
 // command (maintenance, a starved entry's, the batch direction's, the other direction's, an
 // early-close PRE) and one column command (RD/RDA/WR/WRA of the batch direction), each on its
 // earliest legal phase, never on the same phase, never to the same bank. The picks give entry
@@ -191,6 +191,8 @@ module ard_sched
   logic [NB-1:0]               need_row;
   logic [NB-1:0]               rq_own_this;
   logic [NB-1:0]               rq_own_other;
+  logic [NB-1:0]               rq_st_ready;  // a starved hit whose bank lets it be served
+  logic [NB-1:0]               wq_st_ready;
   logic [NR*NBG-1:0]           rq_starved_col_grp;
   logic [NR*NBG-1:0]           wq_starved_col_grp;
   logic [NR-1:0]               rq_starved_act_rank;
@@ -227,12 +229,14 @@ module ard_sched
   logic [RD-1:0]               rq_c_pre;
   logic [RD-1:0]               rq_c_st;
   logic [RD-1:0]               rq_c_x;
+  logic [RD-1:0]               rq_c_ag;
   logic [RD-1:0]               rq_c_ur;
   logic [WD-1:0]               wq_c_col;
   logic [WD-1:0]               wq_c_act;
   logic [WD-1:0]               wq_c_pre;
   logic [WD-1:0]               wq_c_st;
   logic [WD-1:0]               wq_c_x;
+  logic [WD-1:0]               wq_c_ag;
   logic [WD-1:0]               wq_c_ur;
   // Stage 2 per bank: earliest phases with the output register's commands at distance 1
   phase_ok_t [NB-1:0]          rd_fin;
@@ -396,9 +400,10 @@ module ard_sched
     end
   end
 
-  // Early preparation: an entry past starve_prep (or starved) takes part in the banks'
-  // preparation (the per-bank summaries, the owner, the stage-1 classes and the stage-2
-  // protection); the starvation cap alone decides the pick order and the batches.
+  // Early preparation: an entry past starve_prep (or starved) is aged; the picks take aged
+  // entries after starved ones and before urgent ones, so that entries about to starve get
+  // their row and column commands before younger urgent ones. The bank owner, the stage-1
+  // classes, the stage-2 protection and the batches work at the starvation cap.
   assign rq_aged = i_rq_starved | i_rq_prep;
   assign wq_aged = i_wq_starved | i_wq_prep;
 
@@ -438,6 +443,7 @@ module ard_sched
     .o_pre           (rq_c_pre),
     .o_starved       (rq_c_st),
     .o_cls_x         (rq_c_x),
+    .o_aged          (rq_c_ag),
     .o_urgent        (rq_c_ur)
   );
 
@@ -466,6 +472,7 @@ module ard_sched
     .o_pre           (wq_c_pre),
     .o_starved       (wq_c_st),
     .o_cls_x         (wq_c_x),
+    .o_aged          (wq_c_ag),
     .o_urgent        (wq_c_ur)
   );
 
@@ -479,7 +486,7 @@ module ard_sched
     .i_retry    (i_rq_retry),
     .i_row_hit  (i_rq_row_hit),
     .i_bank_oh  (i_rq_bank_oh),
-    .i_starved  (rq_aged),
+    .i_starved  (i_rq_starved),
     .i_cand_hit (rq_cand_hit),
     .o_hit      (hit_rd),
     .o_hit_two  (two_rd),
@@ -495,7 +502,7 @@ module ard_sched
     .i_retry    ('0),
     .i_row_hit  (i_wq_row_hit),
     .i_bank_oh  (i_wq_bank_oh),
-    .i_starved  (wq_aged),
+    .i_starved  (i_wq_starved),
     .i_cand_hit (wq_cand_hit),
     .o_hit      (hit_wr),
     .o_hit_two  (two_wr),
@@ -539,6 +546,10 @@ module ard_sched
   always_comb begin
     rq_own_this  = own_v & ~own_wr;
     rq_own_other = own_v & own_wr;
+    // A starved hit can take its column command unless the other direction owns the bank and
+    // needs a new row (rank blocks and timing aside, which pass)
+    rq_st_ready  = hit_st_rd & ~(rq_own_other & need_row);
+    wq_st_ready  = hit_st_wr & ~(rq_own_this & need_row);
   end
 
   // Page policy: auto-precharge on the column command, early-close PRE of an idle bank
@@ -725,6 +736,7 @@ module ard_sched
     .i_pre              (rq_c_pre),
     .i_starved          (rq_c_st),
     .i_cls_x            (rq_c_x),
+    .i_aged             (rq_c_ag),
     .i_urgent           (rq_c_ur),
     .i_pending          (i_rq_pending),
     .i_addr             (i_rq_addr),
@@ -741,7 +753,7 @@ module ard_sched
     .o_col_valid        (rc_valid),
     .o_col_idx          (rc_idx),
     .o_col_bank         (rc_bank),
-    .o_col_aged         (rc_st),
+    .o_col_starved      (rc_st),
     .o_row_valid        (rr_valid),
     .o_row_idx          (rr_idx),
     .o_row_bank         (rr_bank),
@@ -761,6 +773,7 @@ module ard_sched
     .i_pre              (wq_c_pre),
     .i_starved          (wq_c_st),
     .i_cls_x            (wq_c_x),
+    .i_aged             (wq_c_ag),
     .i_urgent           (wq_c_ur),
     .i_pending          (i_wq_pending),
     .i_addr             (i_wq_addr),
@@ -777,7 +790,7 @@ module ard_sched
     .o_col_valid        (wc_valid),
     .o_col_idx          (wc_idx),
     .o_col_bank         (wc_bank),
-    .o_col_aged         (wc_st),
+    .o_col_starved      (wc_st),
     .o_row_valid        (wr_valid),
     .o_row_idx          (wr_idx),
     .o_row_bank         (wr_bank),
@@ -1072,10 +1085,10 @@ module ard_sched
   // directions are prepared side by side by the row slot, and the batch goes to the first that
   // can be served, so the batches do not alternate while neither can.
   always_comb begin
-    rd_st_hold = ((i_rq_pending & i_rq_starved & i_rq_row_hit & ~i_rq_retry) != '0) ||
-                 (act_st_r[0] && !act_st_wr_r[0]) || (act_st_r[1] && !act_st_wr_r[1]);
-    wr_st_hold = ((i_wq_pending & i_wq_starved & i_wq_row_hit) != '0) ||
-                 (act_st_r[0] && act_st_wr_r[0]) || (act_st_r[1] && act_st_wr_r[1]);
+    rd_st_hold = (rq_st_ready != '0) || (act_st_r[0] && !act_st_wr_r[0]) ||
+                 (act_st_r[1] && !act_st_wr_r[1]);
+    wr_st_hold = (wq_st_ready != '0) || (act_st_r[0] && act_st_wr_r[0]) ||
+                 (act_st_r[1] && act_st_wr_r[1]);
   end
 
   always_comb begin

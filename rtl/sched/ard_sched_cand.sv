@@ -8,7 +8,7 @@
 // bank: this is the only place where an entry looks at per-bank state. The entry of the
 // column command in the output register is not a candidate (the queue still shows it pending).
 // Registered per entry: column candidate, ACT candidate, PRE candidate (each with its class
-// bit), starved, aged (starved or past starve_prep) or in retry, urgent.
+// bit), starved, starved or in retry, aged (starved or past starve_prep), urgent.
 // Latency: one cycle (registered outputs; o_cand_hit is combinational for the summaries).
 // Handshakes: none.
 module ard_sched_cand
@@ -42,7 +42,8 @@ module ard_sched_cand
   output logic [N-1:0]                         o_act,
   output logic [N-1:0]                         o_pre,
   output logic [N-1:0]                         o_starved,
-  output logic [N-1:0]                         o_cls_x,      // aged or in retry
+  output logic [N-1:0]                         o_cls_x,      // starved or in retry
+  output logic [N-1:0]                         o_aged,
   output logic [N-1:0]                         o_urgent
 );
 
@@ -101,7 +102,8 @@ module ard_sched_cand
   // Classes of the entries (meaningful with the candidate bits)
   always_ff @(posedge i_clk) begin
     o_starved <= i_starved;
-    o_cls_x   <= i_aged | i_retry;
+    o_cls_x   <= i_starved | i_retry;
+    o_aged    <= i_aged;
     o_urgent  <= i_urgent;
   end
 

@@ -5,16 +5,15 @@
 // power-down, halt) into eligibility bits per class of entry, so that an entry needs one
 // lookup by its bank index in stage 2 and no entry reads a multi-bit bank state:
 //   column, entry not starved (col_n) or starved (col_s): bank open, column command not
-//            blocked, rank not blocked; while the bank's owner (ard_sched_own) needs a new
-//            row, only aged entries of the owner direction (its aged hits);
+//            blocked, rank not blocked; while the bank's starved owner (ard_sched_own) needs
+//            a new row, only starved entries of the owner direction (its starved hits);
 //   row, entry not starved and not in retry (row_n): only in a bank without a starved owner:
 //            ACT of a closed bank, or PRE of an open bank when no hit that could be served
 //            is pending (FR-FCFS: hits of this queue and of the batch direction);
-//   row, entry aged or in retry (row_x): not in a bank owned by the other direction: ACT
-//            of a closed bank, or PRE of an open bank when no aged hit of the owner (this
-//            queue) is pending (two aged entries of one bank never close each other's row;
+//   row, entry starved or in retry (row_x): not in a bank owned by the other direction: ACT
+//            of a closed bank, or PRE of an open bank when no starved hit of the owner (this
+//            queue) is pending (two starved entries of one bank never close each other's row;
 //            a retry forces the row to be reopened).
-// "Starved" below is aged: the wait above starve_prep or starve_cap (the caller's summaries).
 // The bank's candidates of stage 1 are its oldest pending hit and its oldest pending miss; the
 // oldest is the longest waiting, so a candidate is starved exactly when the bank has a starved
 // entry of its kind, and o_el_hit / o_el_miss give the class bit that applies to it

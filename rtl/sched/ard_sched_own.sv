@@ -1,17 +1,17 @@
-// ard_sched_own: owner of every bank with an aged entry, for the scheduler's starvation bound.
-// Function: an entry is aged when its wait is above starve_prep or starve_cap (the summaries'
-// "starved" inputs are the aged vectors). A bank with an aged entry has one owner direction,
-// read or write: the direction whose entry of the bank became aged first (entries of one bank
-// belong to one rank, whose wait counters pause together, so the first is the oldest); when both
-// become aged in the same cycle, the batch direction. The owner's aged entries own the bank
+// ard_sched_own: starved owner of every bank, for the scheduler's starvation bound.
+// Function: a bank with a starved entry (wait above starve_cap) has one owner direction, read
+// or write: the direction whose entry of the bank starved first (entries of one bank belong to
+// one rank, whose wait counters pause together, so the first to starve is the oldest); when
+// both starve in the same cycle, the batch direction. The owner's starved entries own the bank
 // until their column commands: stage 1 (ard_sched_elig) gives no other entry an ACT or PRE to
-// the bank, and while the owner needs a new row (an aged miss of the owner direction and no aged
-// hit of it, o_need_row) no column command of another entry to the open row, so that nothing
-// pushes the owner's precharge later. The bank passes to the other direction when the owner
-// direction has no aged entry left in the bank, or when it has had an aged column command to
-// the bank and only aged misses remain while the other direction has an aged entry of the bank:
-// aged entries of one bank are then served one after the other, alternating between the
-// directions, so two aged misses of different rows never close each other's row.
+// the bank, and while the owner needs a new row (a starved miss of the owner direction and no
+// starved hit of it, o_need_row) no column command of another entry to the open row, so that
+// nothing pushes the owner's precharge later. The bank passes to the other direction when the
+// owner direction has no starved entry left in the bank, or when it has had a starved column
+// command to the bank and only starved misses remain while the other direction has a starved
+// entry of the bank: starved entries of one bank are then served one after the other,
+// alternating between the directions, so two starved misses of different rows never close each
+// other's row.
 // Latency: summaries of cycle c and the column command in the output register in c to the
 // owner registers at the end of c; o_need_row combinational from the registers and the
 // summaries. Handshakes: none.
@@ -22,13 +22,13 @@ module ard_sched_own
 ) (
   input  logic                      i_clk,
   input  logic                      i_rst_n,
-  // Per-bank summaries of both queues (ard_sched_bsum): aged hit, aged miss
+  // Per-bank summaries of both queues (ard_sched_bsum): starved hit, starved miss
   input  logic [CFG.NUM_GBANKS-1:0] i_hit_st_rd,
   input  logic [CFG.NUM_GBANKS-1:0] i_row_st_rd,
   input  logic [CFG.NUM_GBANKS-1:0] i_hit_st_wr,
   input  logic [CFG.NUM_GBANKS-1:0] i_row_st_wr,
   input  logic                      i_mode_wr,      // batch direction (1: writes)
-  // Column command of an aged entry in the output register
+  // Column command of a starved entry in the output register
   input  logic                      i_col_st_valid,
   input  logic                      i_col_st_wr,    // of the write queue
   input  logic [GBANK_W-1:0]        i_col_st_bank,
@@ -48,7 +48,7 @@ module ard_sched_own
   logic [NB-1:0] own_v_nxt;
   logic [NB-1:0] own_wr_r;
   logic [NB-1:0] own_wr_nxt;
-  logic [NB-1:0] served_r;      // the owner has had an aged column command to the bank
+  logic [NB-1:0] served_r;      // the owner has had a starved column command to the bank
   logic [NB-1:0] served_nxt;
 
   // Owner next state per bank
@@ -88,8 +88,8 @@ module ard_sched_own
     end
   end
 
-  // The owner needs a new row: an aged miss of its direction and no aged hit of it (an aged
-  // hit is served first; its row is the open one)
+  // The owner needs a new row: a starved miss of its direction and no starved hit of it (a
+  // starved hit is served first; its row is the open one)
   always_comb begin
     for (int b = 0; b < NB; b++) begin
       o_need_row[b] = own_v_r[b] &&
@@ -114,7 +114,8 @@ module ard_sched_own
   assign o_own_wr    = own_wr_r;
 
 `ifndef SYNTHESIS
-  // A bank without an aged entry has no owner one cycle later; only an owner has served.
+  // A bank without a starved entry has no owner one cycle later; an owner always has a
+  // starved entry of either direction in the cycle it was set.
   for (genvar b = 0; b < NB; b++) begin : g_sva
     a_own_released :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,8 +9,9 @@
 // own global bank index with that command's (rank and bank group by the configuration's bank
 // organization, gb_rank and gb_group); no entry reads per-bank state here. Two age pickers grant
 // one column and one row candidate (ACT or PRE) with the priority of the architecture: starved
-// oldest first, then urgent QoS oldest first, then oldest (the request vector is narrowed to
-// the highest class present, then one age pick over the queue's age matrix). The pick yields
+// oldest first, then aged (past the preparation age starve_prep) oldest first, then urgent QoS
+// oldest first, then oldest (the request vector is narrowed to the highest class present, the
+// classes tested side by side, then one age pick over the queue's age matrix). The pick yields
 // the entry index and its bank index (the bank index for the row/column conflict and the
 // bank's attributes); the command's row and column address are read by the index after the
 // output register (ard_sched_out).
@@ -32,8 +33,8 @@ module ard_sched_pick
   input  logic [N-1:0]                        i_act,
   input  logic [N-1:0]                        i_pre,
   input  logic [N-1:0]                        i_starved,
-  input  logic [N-1:0]                        i_cls_x,     // aged (starved or past the
-                                                           // preparation age) or in retry
+  input  logic [N-1:0]                        i_cls_x,     // starved or in retry
+  input  logic [N-1:0]                        i_aged,      // starved or past starve_prep
   input  logic [N-1:0]                        i_urgent,
   // Queue view (current)
   input  logic [N-1:0]                        i_pending,
@@ -64,7 +65,7 @@ module ard_sched_pick
   output logic                                o_col_valid,
   output logic [$clog2(N)-1:0]                o_col_idx,
   output logic [$clog2(CFG.NUM_GBANKS)-1:0]   o_col_bank,
-  output logic                                o_col_aged,    // the winner is aged
+  output logic                                o_col_starved, // the winner is starved
   // Row pick
   output logic                                o_row_valid,
   output logic [$clog2(N)-1:0]                o_row_idx,
@@ -96,7 +97,7 @@ module ard_sched_pick
   logic                       fa_sr;         // ACT target, same rank, other bank group
   logic                       fp_sr;         // PRE target, same rank (DDR5 tPPD)
   logic [NR-1:0]              col_starved_rank;
-  logic [NR-1:0]              col_yield_other;  // an aged column candidate in another rank
+  logic [NR-1:0]              col_yield_other;  // a starved column candidate in another rank
   logic [N-1:0]               col_req;
   logic [N-1:0]               act_req;
   logic [N-1:0]               pre_req;
@@ -147,12 +148,11 @@ module ard_sched_pick
     fp_sr  = i_ft1.pp_sr[i_x1_row.phase].blocked;
   end
 
-  // Starvation protection: an aged entry (starved or past the preparation age) that is legal
-  // in stage 1 can still be blocked in stage 2 by the previous pick (tCCD_L of its bank group,
-  // the rank-switch gap, tRRD, tFAW), and younger picks of that kind could repeat the block
-  // every cycle. A candidate that is not aged therefore yields when it would block such an
-  // entry: a column command of the aged entry's bank group or of another rank, an ACT of the
-  // aged ACT's rank (the per-group and per-rank inputs come from the aged summaries).
+  // Starvation protection: a starved entry that is legal in stage 1 can still be blocked in
+  // stage 2 by the previous pick (tCCD_L of its bank group, the rank-switch gap, tRRD, tFAW),
+  // and younger picks of that kind could repeat the block every cycle. A candidate that is not
+  // starved therefore yields when it would block such an entry: a column command of the starved
+  // entry's bank group or of another rank, an ACT of the starved ACT's rank.
   always_comb begin
     for (int k = 0; k < NR; k++) begin
       col_starved_rank[k] = i_starved_col_grp[k*NBG+:NBG] != '0;
@@ -196,28 +196,17 @@ module ard_sched_pick
       yield_act = i_starved_act_rank[rk];
       col_req[i] = i_col[i] && i_pending[i] && i_col_en && !col_blk &&
                    !(i_x1_issue_valid && (i_x1_issue_idx == IW'(i))) &&
-                   (i_cls_x[i] || !yield_col);
+                   (i_starved[i] || !yield_col);
       act_req[i] = i_act[i] && i_pending[i] && !act_blk && (i_cls_x[i] || !yield_act);
       pre_req[i] = i_pre[i] && i_pending[i] && !(row_blk || c_sb || (xr_pre && r_sr && fp_sr));
     end
     row_req = act_req | pre_req;
   end
 
-  // Priority: the highest class present (starved, then urgent, then any), then age; the row
-  // pick puts the entries past the preparation age (or in retry) between starved and urgent,
-  // so that their banks are prepared ahead of the cap.
+  // Priority: the highest class present (starved, then aged, then urgent, then any), then age.
+  // The three class tests are side by side OR trees; only the selection is a priority mux.
   function automatic logic [N-1:0] narrow(input logic [N-1:0] req, input logic [N-1:0] st,
-                                          input logic [N-1:0] ur);
-    if ((req & st) != '0) begin
-      return req & st;
-    end else if ((req & ur) != '0) begin
-      return req & ur;
-    end
-    return req;
-  endfunction
-
-  function automatic logic [N-1:0] narrow_row(input logic [N-1:0] req, input logic [N-1:0] st,
-                                              input logic [N-1:0] ag, input logic [N-1:0] ur);
+                                          input logic [N-1:0] ag, input logic [N-1:0] ur);
     if ((req & st) != '0) begin
       return req & st;
     end else if ((req & ag) != '0) begin
@@ -233,7 +222,7 @@ module ard_sched_pick
   ard_age_pick #(
     .N(N)
   ) u_col_pick (
-    .i_req       (narrow(col_req, i_starved, i_urgent)),
+    .i_req       (narrow(col_req, i_starved, i_aged, i_urgent)),
     .i_older     (i_older),
     .o_gnt       (col_gnt),
     .o_gnt_idx   (o_col_idx),
@@ -243,7 +232,7 @@ module ard_sched_pick
   ard_age_pick #(
     .N(N)
   ) u_row_pick (
-    .i_req       (narrow_row(row_req, i_starved, i_cls_x, i_urgent)),
+    .i_req       (narrow(row_req, i_starved, i_aged, i_urgent)),
     .i_older     (i_older),
     .o_gnt       (row_gnt),
     .o_gnt_idx   (o_row_idx),
@@ -266,7 +255,7 @@ module ard_sched_pick
       o_row_bank[b] = |row_bit;
     end
     o_row_act     = (row_gnt & act_req) != '0;
-    o_col_aged    = (col_gnt & i_cls_x) != '0;
+    o_col_starved = (col_gnt & i_starved) != '0;
     o_row_starved = (row_gnt & i_starved) != '0;
     o_col_valid = col_any;
     o_row_valid = row_any;
