@@ -837,7 +837,7 @@ module ard_sched
     // A starved entry's row command first, then the batch direction: its row commands
     // prepare the next column commands. The halt (an input late in the cycle) applies here,
     // after the picks, not to their requests.
-    q_valid      = (rr_valid || wr_valid) && !i_halt;
+    q_valid = (rr_valid || wr_valid) && !i_halt;
     if (mode_r == MODE_RD) begin
       use_rd = rr_valid && !(wr_valid && wr_st && !rr_st);
     end else begin
