@@ -519,7 +519,19 @@ benches of the tree are those before their cap-plus-32 bound):
 * SymbiYosys on ``4d93598`` (``sby -f`` of ``ard_sched.sby``, ``ard_rdq.sby``,
   ``ard_age_matrix.sby``): every task passed (the scheduler's credit proof, the read queue at 8
   entries, the age matrix at 8 entries).
-RUN3_PLACEHOLDER
+* ``--only top.server_rdimm.perf_`` on ``634c5a8`` (the tree of this page: owner, classes,
+  protection and batches at the cap, the aged class in both picks): largest queue wait 186
+  cycles (reads 170, writes 186) against 160, missed; 14,692 cycles for the 6,000 lines, 5,265
+  ACTs; ``perf_seq`` 99.62 %, ``perf_rw_crc`` 76.92 %, ``perf_rand2r`` 85.26 %, idle row-hit
+  read 10 cycles, corrected line 18 cycles: met. The best figure of the three forms is
+  ``f67ba07``'s 179 cycles, whose other figures were not measured.
+* On ``634c5a8``: ``verilator --lint-only -Wall`` on ``ard_ddrc_server_rdimm``,
+  ``ard_ddrc_server_ddr5`` and ``ard_ddrc_automotive_x8``, ``slang`` on server-rdimm: no
+  finding. ``sby -f ard_sched.sby`` and ``sby -f ard_rdq.sby``: pass. Verible's format check
+  of the changed files: pass after a format-only change of ``ard_sched.sv``.
+* Not run on this tree: the whole top-level lists of the three configurations, the unit benches
+  (``unit.sched``, ``unit.sched5``, ``unit.chan5``), synthesis (``syn/run_unit.sh ard_sched
+  server_rdimm``); no per-cycle trace of the remaining misses was taken.
 On the tree that makes the scheduler and the queues take the bank organization from the
 configuration and adds the DDR5 placement (``2ade795``; the later commits of this change touch
 only the DDR5 bench's reference, comments and pages):
@@ -645,8 +657,8 @@ Not yet built, simplified, risks
   a phase-0 command that some other source adds at the channel (the DFI sequencer's MPR read
   joins the column slot on phase 0 when the scheduler's slots are empty) is not covered by the
   scheduler's flop and must itself avoid phase 0 after a phase-3 command.
-* The starvation target (160 cycles with a cap of 128, ``perf_starve``): see "What was run" for
-  the figure of the bank owner; the argument in "Starvation bound under full load" covers a
+* The starvation target (160 cycles with a cap of 128, ``perf_starve``) is missed: 186 cycles
+  on this tree (179 with the owner alone, 286 before it; "What was run"); the argument in "Starvation bound under full load" covers a
   starved entry that owns its bank at DDR4, not a second other-row entry of the same bank
   ahead of it, nor a miss behind a write's recovery at DDR5 (40 cycles of service against a
   margin of 32). No per-cycle trace was taken of the runs with the owner.
