@@ -209,10 +209,15 @@ issued. Latency = (time of the first R beat - time of the AR handshake - (time o
 controller cycles. The device model records the RD command and read-valid times. A corrected
 line (one pin fault injected on that read) takes at most 8 cycles more: <= 20.
 
-Starvation: the wait of a line request is the number of controller cycles from the AXI
-handshake of its transaction (AR, or the last W beat of a write) to the DFI column command of
-the line, less the cycles in which its rank is inside a refresh (REF to REF + tRFC). Every
-transaction is one line, so each request has one wait. The largest wait must not exceed 160.
+Starvation (``perf_starve``): the wait of a line request is the number of controller cycles
+from its insertion into the read or write queue (the wait that the starvation cap bounds,
+architecture page, "Budgets"; probed on the queue inserts) to the DFI column command of the
+line, less the cycles in which its rank is inside a refresh (REF to REF + tRFC). Every
+transaction is one line, so each request has one wait; ``starve_cap`` is written and read back
+before the traffic; the figures are taken once every posted write has had its column command
+(the DFI idle), and every queue insert must have been matched by a column command. The largest
+wait (line ``PERF max_queue_wait``) must not exceed 160. The wait from the AXI handshake (AR, or
+the last W beat of a write) is printed beside it for information.
 
 Corner cases
 ============
@@ -1400,6 +1405,15 @@ test               what it checks; pass criteria (besides no scoreboard, storage
                    subchannels over a window of at least 20,000 cycles opened 2,000 cycles
                    after the first data phase; line ``PERF seq_read_util_ddr5``; target
                    >= 90 % (architecture page, server-ddr5 targets)
+starvation         ``ddr5_perf_starve``: the load and register setting of the DDR4
+                   ``perf_starve`` (four ports, random single-line reads and writes with random
+                   AxQOS, every port saturating, ``starve_cap`` = 128 written and read back):
+                   the wait from the insertion into a subchannel's queue (probed per
+                   subchannel) to the line's column command on that subchannel's DFI (DDR5
+                   decoder of the DFI agent), less the cycles of its rank inside a REFab (REFab
+                   to REFab + tRFC1; REFsb is counted, not excluded), taken once the DFI is
+                   idle; every insert must be matched; line ``PERF max_queue_wait_ddr5``;
+                   target <= 160 cycles (architecture page, server-ddr5 targets)
 =================  ==========================================================================
 
 CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) as well

@@ -403,46 +403,87 @@ Unit testbench
 ==============
 
 ``dv/unit/sched`` (``tb_sched``, both configurations side by side, seeds in ``seeds``): the
-read and write queues and the scheduler as in ``ard_ddrc``, driven with random line requests to
-four rows of every bank (row hits and conflicts; the admission throttle respected), random
-QoS, read returns and credits after 8 to 30 cycles, REF requests now and then (a quarter of them
-urgent), halt windows, and per seed a page policy, a starvation cap (48, 128 or 4,000),
-gear-down and write CRC. ``sched_tim_ref`` is the timing engine and the reference: written from
-the DDR4 rules (tRCD, tRP, tRAS, tRC, tRTP, write recovery, tCCD_S/L, tRRD_S/L, tFAW, tWTR_S/L,
-read-to-write and rank-switch gaps, tRFC, the bank state), it answers every cycle for the cycle
-after the next from the commands up to the previous one, blocks 5 % of the legal answers at
-random, and checks every command against the bank state (ACT to a closed bank, PRE and column
-commands to an open bank, the column command's row open, REF with the rank's banks closed),
-every timing rule with all earlier commands, the answer it gave, one command per phase, never
-row and column command to one bank, even phases with gear-down. ``sched_env`` checks that a
-column command names a queued entry of its queue with that entry's address, that a read goes
-to an entry only when no older read of its bank and row has been pending for the three cycles
+read and write queues and the scheduler as in ``ard_ddrc``, with ``sched_env``. A run has three
+parts, each ended by a drain in which every entry must be served:
+
+* Random requests: line requests to four rows of every bank (row hits and conflicts; the
+  admission throttle respected), random QoS, read returns and credits after 8 to 30 cycles,
+  REF requests now and then (a quarter of them urgent), halt windows, and per seed a page
+  policy, gear-down and write CRC drawn at random and a starvation cap that follows the seed
+  (48, 128 and 4,000 for seeds 0, 1 and 2 modulo 3, one step further in automotive-x8, so that
+  any three consecutive seeds have every cap in both configurations); with the cap of 48 the
+  early-preparation age ``starve_prep`` is set to 36 (three quarters of the cap, the ratio of
+  the reset values), else it keeps its reset value.
+* Case A, a starved read and a starved write of one bank on different rows, four times, each
+  with a bank and rows drawn anew: a stream of read row hits to one row of the bank (70 % of
+  the cycles) keeps that row open and reads waiting, reads (20 %) and a few writes (6 %) to the
+  other banks add load; a read miss X to a second row and a write miss Y to a third row of the
+  bank, both of QoS 0, enter 16 cycles into the repetition (Y up to 8 cycles later). X waits
+  behind the hits and Y behind the read batches until both are starved, the situation in which
+  each direction's starved miss can close the other's row across batch switches ("Starvation
+  bound under full load"). The stream runs until the cap plus 96 cycles after X; the run
+  prints the waits of X and Y of every repetition.
+* Case B, every entry of a queue starving together: the read queue, then the write queue, gets
+  a request in every cycle in which it and the admission throttle take one, 40 requests, all to
+  one bank and each on a row of its own, so that the queue stays at its admission limit with
+  row misses of one bank and every entry waits behind all the others (the admission throttle
+  must bound the entries of a bank, or in total, so that the last one is served in time).
+
+Both cases run at the seed's cap, or at 128 where the seed's cap is 4,000 (its
+``starve_prep`` then at its reset value); REF requests and halt windows go on as in the random
+part. Each part prints its entries, its largest wait, how many waited the cap or longer and how
+many exceeded the bound (``<configuration>: case A: ...`` lines); the first three violations of
+each part are printed whatever came before.
+
+``sched_tim_ref`` is the timing engine and the reference: written from the DDR4 rules (tRCD,
+tRP, tRAS, tRC, tRTP, write recovery, tCCD_S/L, tRRD_S/L, tFAW, tWTR_S/L, read-to-write and
+rank-switch gaps, tRFC, the bank state), it answers every cycle for the cycle after the next
+from the commands up to the previous one, blocks 5 % of the legal answers at random, and checks
+every command against the bank state (ACT to a closed bank, PRE and column commands to an open
+bank, the column command's row open, REF with the rank's banks closed), every timing rule with
+all earlier commands, the answer it gave, one command per phase, never row and column command
+to one bank, even phases with gear-down. ``sched_env`` checks, in all three parts, that a
+column command names a queued entry of its queue with that entry's address, that a read goes to
+an entry only when no older read of its bank and row has been pending for the three cycles
 before (the bank's oldest hit first), no queue command after a halt cycle, work conservation
 (while only one direction has entries, nothing is starved, no maintenance or halt is pending
 and a read credit is free: a legal row hit gets a column command, a legal ACT a row command,
-within 8 cycles), the starvation bound (with a cap below 1,000, no wait from insertion to the
-column command, less the rank's refresh cycles, above the cap plus 64 cycles) and that every
-request is served by the end of the drain.
+within 8 cycles), the starvation bound and that every request is served by the end of each
+drain (case B: every one of its 40 entries, case A: X and Y of every repetition).
+
+The starvation bound is the specification's: with a cap below 1,000, no entry waits more than
+the cap plus 32 cycles (``STARVE_SLACK``; 160 with the cap of 128, 80 with the cap of 48). The
+wait is the bench's own figure, not the queues' counters: from the cycle of the insert to the
+cycle of the column command in the scheduler's output register, less the cycles in which the
+entry's rank is in refresh, from the bench's record of the REF commands in the output register
+(REF to REF + tRFC, rounded up to whole cycles; the DDR5 run takes tRFC from the DDR5 timing
+registers). Halt cycles count in the wait (the specification excludes refresh only); a
+violation's message gives the halt cycles and the refresh cycles of that wait.
 
 DDR5 run (``dv/unit/sched5``, ``tb_sched5``; seed 1 in the CI tier, seeds 2 to 8 in the full
 list): ``sched_env`` with ``CFG_SERVER_DDR5_CTRL`` (one subchannel: two ranks of 32 banks in 8
-bank groups, 32-entry queues, 4,000 requests), random lines over all 64 global banks with bit 31
-set (the subchannel bit, which the column command must carry), REF requests naming bank 0 of
-their rank, the same settings per seed (gear-down drawn as at DDR4: the scheduler must ignore
-it) and ``tRFC`` shortened to 120 nCK. ``sched5_tim_ref`` replaces ``sched_tim_ref``: written
-from the DDR5 rules and the DDR5 page, not from the scheduler, with the test plan's DDR5-3200
-timing set, it plays the DDR5 timing engine (per global bank ACT, PRE, RD, WR; per rank REF and
-PREA, every other rank class blocked, as the channel maps them; 5 % of the legal answers
-blocked) and the DFI command stage's phase-0 flag (``i_ph0_busy``, set in the cycle after a
-two-cycle command on phase 3), and checks every command: bank state and open row, rank
-commands only REF and PREA and only as bank 0 of a rank, every DDR5 timing rule against all
-earlier commands (tRCD, tRP, tRAS, tRC, tRTP, write recovery, tCCD_S/L, tCCD_S/L_WR, tWTR_S/L,
-read-to-write, rank switches, tRRD_S/L, tFAW, tPPD, tRFC, an RDA's auto-precharge outside the
-write recovery), the answer it gave, and the CA placement (ACT and the column commands on two
-phases, PRE, PREA and REF on one, the two slots' windows disjoint, phase 0 free after a
-two-cycle command on phase 3). The checks of ``sched_env`` (entries, addresses, age, halt, work
-conservation, starvation bound of the cap plus 64 cycles, drain) apply unchanged, with the rank
-of an entry taken as its global bank index divided by 32.
+bank groups, 32-entry queues, 4,000 random requests, then cases A and B), random lines over all
+64 global banks with bit 31 set (the subchannel bit, which the column command must carry), REF
+requests naming bank 0 of their rank, the same settings per seed (gear-down drawn as at DDR4:
+the scheduler must ignore it) and ``tRFC`` shortened to 120 nCK. ``sched5_tim_ref`` replaces
+``sched_tim_ref``: written from the DDR5 rules and the DDR5 page, not from the scheduler, with
+the test plan's DDR5-3200 timing set, it plays the DDR5 timing engine (per global bank ACT, PRE,
+RD, WR; per rank REF and PREA, every other rank class blocked, as the channel maps them; 5 % of
+the legal answers blocked) and the DFI command stage's phase-0 flag (``i_ph0_busy``, set in the
+cycle after a two-cycle command on phase 3), and checks every command: bank state and open row,
+rank commands only REF and PREA and only as bank 0 of a rank, every DDR5 timing rule against
+all earlier commands (tRCD, tRP, tRAS, tRC, tRTP, write recovery, tCCD_S/L, tCCD_S/L_WR,
+tWTR_S/L, read-to-write, rank switches, tRRD_S/L, tFAW, tPPD, tRFC, an RDA's auto-precharge
+outside the write recovery), the answer it gave, and the CA placement (ACT and the column
+commands on two phases, PRE, PREA and REF on one, the two slots' windows disjoint, phase 0 free
+after a two-cycle command on phase 3). The checks of ``sched_env`` (entries, addresses, age,
+halt, work conservation, starvation bound of the cap plus 32 cycles, drains) apply unchanged,
+with the rank of an entry taken as its global bank index divided by 32.
+
+Bench runs
+----------
+
+RESULTS_PLACEHOLDER
 
 What was run
 ============

@@ -1,7 +1,8 @@
 // ard_tb_ctrl_if: testbench control of the clocks and resets of tb_top: the reset of every
 // domain (driven by the environment), the clock periods in picoseconds (set by tb_top from the
 // plusargs), the controller-cycle watchdog limit (set by the test), the controller's
-// interrupt and fault outputs, the quiesce handshake and probes of the DUT's queue inserts.
+// interrupt and fault outputs, the quiesce handshake and probes of the DUT's queue inserts
+// (per subchannel at server-ddr5).
 interface ard_tb_ctrl_if #(
   parameter int unsigned NUM_PORTS = ard_tb_cfg_pkg::TB_NUM_PORTS
 ) (
@@ -33,4 +34,12 @@ interface ard_tb_ctrl_if #(
   logic [31:0]          rmw_ins_addr;
   logic                 wq_ins_valid;
   logic [31:0]          wq_ins_addr;
+  // server-ddr5: the same probes per subchannel (index = channel of the controller and DFI
+  // channel interface); 0 in the DDR4 configurations
+  logic [1:0]           sc_rq_ins_valid;
+  logic [1:0][31:0]     sc_rq_ins_addr;
+  logic [1:0]           sc_rmw_ins_valid;
+  logic [1:0][31:0]     sc_rmw_ins_addr;
+  logic [1:0]           sc_wq_ins_valid;
+  logic [1:0][31:0]     sc_wq_ins_addr;
 endinterface

@@ -412,13 +412,23 @@ module tb_top;
     .o_fault_fatal          (fault_fatal)
   );
 
-  // The performance monitor's request waits probe DDR4 queue inserts only.
+  // The DDR4 performance monitor's request waits probe DDR4 queue inserts only; the queue
+  // inserts of each subchannel (port reads, RMW and scrub reads, writes that take a new
+  // write-queue entry) go to the DDR5 queue-wait monitor of ddr5_perf_starve.
   assign u_ctrl.rq_ins_valid  = 1'b0;
   assign u_ctrl.rq_ins_addr   = '0;
   assign u_ctrl.rmw_ins_valid = 1'b0;
   assign u_ctrl.rmw_ins_addr  = '0;
   assign u_ctrl.wq_ins_valid  = 1'b0;
   assign u_ctrl.wq_ins_addr   = '0;
+  for (genvar c = 0; c < NCH; c++) begin : g_ins_probe
+    assign u_ctrl.sc_rq_ins_valid[c]  = u_dut.u_ddrc.rq_ins_valid[c];
+    assign u_ctrl.sc_rq_ins_addr[c]   = u_dut.u_ddrc.rq_ins_addr[c];
+    assign u_ctrl.sc_rmw_ins_valid[c] = u_dut.u_ddrc.g_ch[c].u_channel.u_rdq.i_mnt_ins_valid;
+    assign u_ctrl.sc_rmw_ins_addr[c]  = u_dut.u_ddrc.g_ch[c].u_channel.u_rdq.i_mnt_ins_addr;
+    assign u_ctrl.sc_wq_ins_valid[c]  = u_dut.u_ddrc.wq_ins_valid[c];
+    assign u_ctrl.sc_wq_ins_addr[c]   = u_dut.u_ddrc.wq_ins_addr[c];
+  end
 `else
   // The DRAM's RESET_n: the controller's, and low while the testbench resets the DRAM.
   assign u_dfi.dfi_reset_n = dut_dfi_reset_n & {DFI_PHASES{u_ctrl.dram_rst_n}};
@@ -625,6 +635,12 @@ module tb_top;
   // Queue inserts, for the performance monitor's request waits (queue insertion to column
   // command): port reads, RMW reads and writes that take a new write-queue entry. A
   // synthesized netlist (ARD_GLS, make gls) has no such internal nets: no wait is measured.
+  assign u_ctrl.sc_rq_ins_valid  = '0;
+  assign u_ctrl.sc_rq_ins_addr   = '0;
+  assign u_ctrl.sc_rmw_ins_valid = '0;
+  assign u_ctrl.sc_rmw_ins_addr  = '0;
+  assign u_ctrl.sc_wq_ins_valid  = '0;
+  assign u_ctrl.sc_wq_ins_addr   = '0;
 `ifndef ARD_GLS
   assign u_ctrl.rq_ins_valid  = g_dut.u_dut.u_ddrc.rq_ins_valid[0];
   assign u_ctrl.rq_ins_addr   = g_dut.u_dut.u_ddrc.rq_ins_addr[0];

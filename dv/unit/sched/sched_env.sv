@@ -5,8 +5,12 @@
 // with the DDR4 rules, or at DDR5 (server-ddr5, one subchannel: 2 ranks x 32 banks, global bank
 // index {rank, bg[2:0], ba[1:0]}, bit 31 of every line set as for subchannel 1) sched5_tim_ref
 // with the DDR5 rules, the two-cycle command placement and the DFI stage's phase-0 flag.
-// Settings per seed: page policy, starvation cap, gear-down, write CRC. Checks, besides those
-// of sched_tim_ref and every RTL assertion:
+// Settings per seed: page policy, starvation cap, gear-down, write CRC. A run is three parts,
+// each ended by a drain: the random requests; case A, a starved read and a starved write of one
+// bank on different rows (each behind a stream of row hits to a third row of the bank); case B,
+// every entry of one queue starving together (the queue kept at its admission limit with
+// requests to one bank, each on a row of its own), for the read and then the write queue. Both cases run at the seed's cap, or at 128 where that is 4,000. Checks, besides
+// those of sched_tim_ref and every RTL assertion, in every part:
 // - a column command names a queued, not yet issued entry of its own queue, with that entry's
 //   address, and its bank's open row is the entry's row;
 // - age: a read goes to an entry only when no older read of the same bank and row has been
@@ -17,8 +21,10 @@
 //   was legal (answer and reference) for WC_CYCLES cycles gets a column command in that window,
 //   and a miss of a closed bank whose ACT was legal for WC_CYCLES cycles gets a row command;
 // - starvation: with a cap below 1,000, no entry waits longer than the cap plus STARVE_SLACK
-//   cycles from insertion to its column command, less the cycles its rank spends in refresh;
-// - every inserted entry is served by the end of the drain.
+//   cycles (the specification's margin, 32) from insertion to its column command, less the
+//   cycles its rank spends in refresh (REF to REF + tRFC, from the bench's own record of the
+//   REF commands);
+// - every inserted entry is served by the end of each drain.
 module sched_env
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -27,7 +33,9 @@ module sched_env
   parameter string       NAME         = "",
   parameter int unsigned N_REQ        = 6000,   // line requests per run
   parameter int unsigned WC_CYCLES    = 8,      // work-conserving window
-  parameter int unsigned STARVE_SLACK = 64      // starvation bound beyond the cap
+  parameter int unsigned N_CASE_A     = 4,      // case A: repetitions (bank, rows drawn anew)
+  parameter int unsigned N_CASE_B     = 40,     // case B: requests per queue
+  parameter int unsigned STARVE_SLACK = 32      // starvation bound beyond the cap
 ) (
   input  logic i_clk,
   input  logic i_rst_n,
@@ -118,19 +126,27 @@ module sched_env
   // ---------------------------------------------------------------------------------------------
   initial begin
     int unsigned pick;
+    int unsigned seed;
     cfg = csr_cfg_default(CFG);
     pick = $urandom_range(2);
     cfg.sched.page_policy = (pick == 0) ? PAGE_OPEN : ((pick == 1) ? PAGE_CLOSED : PAGE_ADAPTIVE);
-    pick = $urandom_range(2);
+    // The cap follows the seed (+SEED), so that every list of three consecutive seeds has each
+    // of the three caps, in another order for a configuration of one rank (automotive-x8).
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    pick = (seed + ((CFG.NUM_RANKS == 1) ? 1 : 0)) % 3;
     cfg.sched.starve_cap = (pick == 0) ? 12'd48 : ((pick == 1) ? 12'd128 : 12'd4000);
+    // The early-preparation age stays below the cap: its reset value with the caps of 128 and
+    // 4,000, three quarters of the cap (as the reset values' ratio) with the cap of 48.
+    if (cfg.sched.starve_cap == 12'd48) cfg.sched.starve_prep = 12'd36;
     cfg.dfi.gear_down_en = ($urandom_range(3) == 0);
     cfg.dfi.wr_crc_en = ($urandom_range(1) == 0);
     cfg.tim.rfc = 16'd120;  // short refreshes, so that many fall inside a run
     if (CFG.PROTO == PROTO_DDR5) begin
       cfg.d5_tim.rfc = 16'd120;
     end
-    $display("%s: page policy %0d, starve_cap %0d, gear-down %0d, write CRC %0d", NAME,
-             cfg.sched.page_policy, cfg.sched.starve_cap, cfg.dfi.gear_down_en, cfg.dfi.wr_crc_en);
+    $display("%s: page policy %0d, starve_cap %0d, starve_prep %0d, gear-down %0d, write CRC %0d",
+             NAME, cfg.sched.page_policy, cfg.sched.starve_cap, cfg.sched.starve_prep,
+             cfg.dfi.gear_down_en, cfg.dfi.wr_crc_en);
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -373,7 +389,35 @@ module sched_env
     line_addr_t addr;
     longint     t_ins;
     longint     ref_excl;  // cycles of its rank in refresh since the insertion
+    longint     halt_cyc;  // halt cycles since the insertion (counted in the wait; reported)
+    int         part;      // part of the run that inserted it (part_e)
+    int         role;      // case A: ROLE_X (the read), ROLE_Y (the write), else ROLE_NONE
   } ent_t;
+
+  // Parts of the run, in order; each ends with a drain.
+  typedef enum int {
+    PART_RAND,
+    PART_A,
+    PART_B_RD,
+    PART_B_WR,
+    NUM_PARTS
+  } part_e;
+  localparam int ROLE_NONE = 0;
+  localparam int ROLE_X = 1;
+  localparam int ROLE_Y = 2;
+  function automatic string part_name(input int p);
+    case (p)
+      PART_RAND: return "random";
+      PART_A:    return "case A";
+      PART_B_RD: return "case B (reads)";
+      default:   return "case B (writes)";
+    endcase
+  endfunction
+
+  // Case A: rows of the bank under test; X and Y enter A_T0 cycles into a repetition, the
+  // stream of hits to A_ROW_HIT runs until the cap plus A_TAIL cycles after that.
+  localparam int unsigned A_T0 = 16;
+  localparam int unsigned A_TAIL = 96;
 
   ent_t        rq_m[RD];
   ent_t        wq_m[WD];
@@ -389,17 +433,41 @@ module sched_env
   int unsigned mnt_rank;
   int          halt_left;
   bit          halt_d;
-  bit          draining;
   int unsigned wc_col_cnt;
   int unsigned wc_act_cnt;
+  // Parts and their figures
+  part_e       part;
+  bit          part_ins;         // the part's inserts are on (off in its drain)
+  longint      part_max[NUM_PARTS];
+  int unsigned part_n[NUM_PARTS];
+  int unsigned part_capped[NUM_PARTS];  // entries that waited the cap or longer
+  int unsigned part_viol[NUM_PARTS];    // entries that waited longer than the bound
+  // Case A: bank, rows, time in the repetition, X and Y sent, their waits
+  int unsigned a_bank;
+  int unsigned a_row_hit;
+  int unsigned a_row_x;
+  int unsigned a_row_y;
+  int unsigned a_y_dly;
+  longint      a_t;
+  bit          a_x_sent;
+  bit          a_y_sent;
+  longint      a_wait_x;
+  longint      a_wait_y;
+  // Case B: bank, row of the last insert, inserts of the part
+  int unsigned b_bank;
+  int unsigned b_row;             // row of the next insert
+  int unsigned b_sent;
   // Rows of the last three cycles' pending reads for the age check
   logic [RD-1:0] rq_pend_d1;
   logic [RD-1:0] rq_pend_d2;
   logic [RD-1:0] rq_pend_d3;
 
+  bit errors_shown_extra;  // the next error is printed past the limit of 20 (a part's first)
+
   function automatic void err(input string msg);
     errors++;
-    if (errors <= 20) $display("%s ERROR cycle %0d: %s", NAME, cyc, msg);
+    if ((errors <= 20) || errors_shown_extra) $display("%s ERROR cycle %0d: %s", NAME, cyc, msg);
+    errors_shown_extra = 1'b0;
   endfunction
 
   // DDR5: the controller line address of a subchannel-1 line, [31] = 1, [30:25] the global bank
@@ -422,6 +490,38 @@ module sched_env
     return a;
   endfunction
 
+  // A line of global bank b, row and column (DDR5: bit 31 set as in rand_addr)
+  function automatic line_addr_t make_addr(input int unsigned b, input int unsigned row,
+                                           input int unsigned col);
+    line_addr_t a;
+    a                    = '0;
+    {a.rank, a.bg, a.ba} = GBANK_W'(b);
+    a.rsvd               = (CFG.PROTO == PROTO_DDR5);
+    a.row                = ROW_W'(row);
+    a.col                = 7'(col);
+    return a;
+  endfunction
+
+  // A random bank other than b
+  function automatic int unsigned other_bank(input int unsigned b);
+    return (b + 1 + $urandom_range(NB - 2)) % NB;
+  endfunction
+
+  // The model of an entry inserted in this cycle; in case A, the line of the bank under test and
+  // row `row` is X (reads) or Y (writes), named by `role`.
+  function automatic ent_t new_ent(input line_addr_t a, input int role, input int unsigned row);
+    ent_t e;
+    e.valid    = 1'b1;
+    e.addr     = a;
+    e.t_ins    = cyc;
+    e.ref_excl = 0;
+    e.halt_cyc = 0;
+    e.part     = int'(part);
+    e.role     = ROLE_NONE;
+    if ((part == PART_A) && (gb(a) == a_bank) && (a.row == ROW_W'(row))) e.role = role;
+    return e;
+  endfunction
+
   // Global bank index of a line and its rank (DDR5: 32 banks per rank)
   function automatic int unsigned gb(input line_addr_t a);
     return int'({a.rank, a.bg, a.ba});
@@ -429,6 +529,60 @@ module sched_env
 
   function automatic int unsigned rank_of(input line_addr_t a);
     return gb(a) / ((CFG.PROTO == PROTO_DDR5) ? 32 : 16);
+  endfunction
+
+  // Case A, one cycle of a repetition: a stream of read row hits to (a_bank, a_row_hit) keeps
+  // that row open and the scheduler in read mode (reads always wait); reads and a few writes
+  // to other banks add load; X, a read miss to a_row_x, and Y, a write miss to a_row_y, both of
+  // the same bank and of the lowest QoS, enter A_T0 cycles (Y up to 8 more) into the
+  // repetition. X waits behind the hits, Y behind the read batches, until both are starved.
+  function automatic void stim_case_a();
+    int unsigned cap;
+    cap = int'(cfg.sched.starve_cap);
+    if (rq_alloc_ok) begin
+      if (!a_x_sent && (a_t >= A_T0)) begin
+        rq_ins_valid = 1'b1;
+        rq_ins_addr  = make_addr(a_bank, a_row_x, $urandom_range(127));
+        ins_qos      = '0;
+        a_x_sent     = 1'b1;
+      end else if ((a_t < A_T0 + cap + A_TAIL) && ($urandom_range(99) < 70)) begin
+        rq_ins_valid = 1'b1;
+        rq_ins_addr  = make_addr(a_bank, a_row_hit, $urandom_range(127));
+      end else if ((a_t < A_T0 + cap + A_TAIL) && ($urandom_range(99) < 20)) begin
+        rq_ins_valid = 1'b1;
+        rq_ins_addr  = make_addr(other_bank(a_bank), $urandom_range(3), $urandom_range(127));
+      end
+    end
+    if (wq_alloc_ok) begin
+      if (!a_y_sent && (a_t >= A_T0 + a_y_dly)) begin
+        wq_ins_valid = 1'b1;
+        wq_ins_addr  = make_addr(a_bank, a_row_y, $urandom_range(127));
+        ins_qos      = '0;
+        a_y_sent     = 1'b1;
+      end else if ((a_t < A_T0 + cap + A_TAIL) && ($urandom_range(99) < 6)) begin
+        wq_ins_valid = 1'b1;
+        wq_ins_addr  = make_addr(other_bank(a_bank), $urandom_range(3), $urandom_range(127));
+      end
+    end
+  endfunction
+
+  // Case B, one cycle: the queue under test gets a request whenever it and the admission
+  // throttle take one, every request to b_bank on a row of its own (b_row counts up), so that
+  // every entry is a row miss behind all the others and the queue stays at its limit.
+  function automatic void stim_case_b();
+    if (b_sent >= N_CASE_B) return;
+    if ((part == PART_B_RD) && rq_alloc_ok) begin
+      rq_ins_valid = 1'b1;
+      rq_ins_addr  = make_addr(b_bank, b_row, $urandom_range(127));
+      b_row++;
+      b_sent++;
+    end
+    if ((part == PART_B_WR) && wq_alloc_ok) begin
+      wq_ins_valid = 1'b1;
+      wq_ins_addr  = make_addr(b_bank, b_row, $urandom_range(127));
+      b_row++;
+      b_sent++;
+    end
   endfunction
 
   // Inserts, read returns, maintenance and halt, driven on the falling edge
@@ -439,18 +593,24 @@ module sched_env
     credit_ret      = 1'b0;
     if (i_rst_n && i_start) begin
       ins_qos = AXI_QOS_W'($urandom_range(15));
-      if (!draining && (n_sent < N_REQ) && !admit_hold) begin
-        if (rq_alloc_ok && ($urandom_range(99) < 30)) begin
-          rq_ins_valid = 1'b1;
-          rq_ins_addr  = rand_addr();
-          n_sent++;
-        end
-        if (wq_alloc_ok && ($urandom_range(99) < 20)) begin
-          wq_ins_valid = 1'b1;
-          wq_ins_addr  = rand_addr();
-          n_sent++;
-        end
+      if (part_ins && !admit_hold && !((part == PART_RAND) && (n_sent >= N_REQ))) begin
+        case (part)
+          PART_RAND: begin
+            if (rq_alloc_ok && ($urandom_range(99) < 30)) begin
+              rq_ins_valid = 1'b1;
+              rq_ins_addr  = rand_addr();
+            end
+            if (wq_alloc_ok && ($urandom_range(99) < 20)) begin
+              wq_ins_valid = 1'b1;
+              wq_ins_addr  = rand_addr();
+            end
+          end
+          PART_A:  stim_case_a();
+          default: stim_case_b();
+        endcase
+        n_sent += int'(rq_ins_valid) + int'(wq_ins_valid);
       end
+      if (part == PART_A) a_t++;
       if ((ret_due.size() != 0) && (ret_due[0] <= cyc)) begin
         rq_retire_valid = 1'b1;
         rq_retire_idx   = CFG.RQ_IDX_W'(ret_idx[0]);
@@ -491,6 +651,7 @@ module sched_env
     if (!i_rst_n) begin
       cyc <= 0;
       errors     = 0;
+      errors_shown_extra = 1'b0;
       n_served   = 0;
       max_wait   = 0;
       rd_out     = 0;
@@ -517,13 +678,16 @@ module sched_env
         line_addr_t ra;
         ra = '0;
         {ra.rank, ra.bg, ra.ba} = {row_cmd.rank, row_cmd.bg, row_cmd.ba};
-        ref_end[rank_of(ra)] = cyc + (longint'(cfg.tim.rfc) + 3) / 4;
+        ref_end[rank_of(ra)] = cyc + (longint'((CFG.PROTO == PROTO_DDR5) ? cfg.d5_tim.rfc :
+                                                                         cfg.tim.rfc) + 3) / 4;
       end
       for (int i = 0; i < RD; i++) begin
         if (rq_m[i].valid && (ref_end[rank_of(rq_m[i].addr)] > cyc)) rq_m[i].ref_excl++;
+        if (rq_m[i].valid && halt) rq_m[i].halt_cyc++;
       end
       for (int i = 0; i < WD; i++) begin
         if (wq_m[i].valid && (ref_end[rank_of(wq_m[i].addr)] > cyc)) wq_m[i].ref_excl++;
+        if (wq_m[i].valid && halt) wq_m[i].halt_cyc++;
       end
       // Halt: no queue command in the cycle after a halt cycle
       if (halt_d && (col_cmd.valid || (row_cmd.valid && ((row_cmd.cmd == CMD_ACT) ||
@@ -536,6 +700,8 @@ module sched_env
         bit     wr;
         int     q;
         longint w;
+        ent_t   e;
+        string  msg;
         wr = (col_cmd.cmd == CMD_WR) || (col_cmd.cmd == CMD_WRA);
         q  = int'(col_cmd.qidx);
         if (wr ? !wq_m[q].valid : !rq_m[q].valid) begin
@@ -546,22 +712,26 @@ module sched_env
           if (col_cmd.addr != a) begin
             err($sformatf("column command address %0h, entry %0d holds %0h", col_cmd.addr, q, a));
           end
-          w = cyc - (wr ? wq_m[q].t_ins : rq_m[q].t_ins) - (wr ? wq_m[q].ref_excl :
-                                                                 rq_m[q].ref_excl);
+          e = wr ? wq_m[q] : rq_m[q];
+          w = cyc - e.t_ins - e.ref_excl;
           if (w > max_wait) max_wait = w;
+          if (w > part_max[e.part]) part_max[e.part] = w;
+          part_n[e.part]++;
+          if (w >= longint'(cfg.sched.starve_cap)) part_capped[e.part]++;
+          if (e.role == ROLE_X) a_wait_x = w;
+          if (e.role == ROLE_Y) a_wait_y = w;
           if ((cfg.sched.starve_cap < 1000) &&
               (w > longint'(cfg.sched.starve_cap) + longint'(STARVE_SLACK))) begin
-            err($sformatf(
-                "%s entry %0d (bank %0d row %0h) waited %0d cycles (cap %0d)",
-                wr ? "write" : "read",
-                q,
-                gb(
-                    a
-                ),
-                a.row,
-                w,
-                cfg.sched.starve_cap
-                ));
+            // Each part prints its first violations, whatever the errors before it.
+            part_viol[e.part]++;
+            if ((errors >= 20) && (part_viol[e.part] <= 3)) errors_shown_extra = 1'b1;
+            msg = $sformatf("%s: %s entry %0d (bank %0d row %0h) waited %0d cycles",
+                            part_name(e.part), wr ? "write" : "read", q, gb(a), a.row, w);
+            msg = {msg, $sformatf(" (cap %0d, bound %0d; ", cfg.sched.starve_cap,
+                                  cfg.sched.starve_cap + STARVE_SLACK)};
+            msg = {msg, $sformatf("%0d halt cycles inside the wait, %0d refresh cycles excluded)",
+                                  e.halt_cyc, e.ref_excl)};
+            err(msg);
           end
           // Age: no older read of the same bank and row pending for the last three cycles
           if (!wr) begin
@@ -590,10 +760,10 @@ module sched_env
       if (credit_ret) rd_out--;
       // Inserts of this cycle (the queues take them at this edge)
       if (rq_ins_valid) begin
-        rq_m[rq_alloc_idx] = '{valid: 1'b1, addr: rq_ins_addr, t_ins: cyc, ref_excl: 0};
+        rq_m[rq_alloc_idx] = new_ent(rq_ins_addr, ROLE_X, a_row_x);
       end
       if (wq_ins_valid) begin
-        wq_m[wq_alloc_idx] = '{valid: 1'b1, addr: wq_ins_addr, t_ins: cyc, ref_excl: 0};
+        wq_m[wq_alloc_idx] = new_ent(wq_ins_addr, ROLE_Y, a_row_y);
       end
       rq_pend_d3 <= rq_pend_d2;
       rq_pend_d2 <= rq_pend_d1;
@@ -655,24 +825,88 @@ module sched_env
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Run: all requests, then a drain until every entry is served
+  // Run: the random requests, case A, case B (reads, writes), each followed by a drain until
+  // every entry is served
   // ---------------------------------------------------------------------------------------------
-  initial begin
-    o_done   = 1'b0;
-    draining = 1'b0;
-    n_sent   = 0;
-    wait (i_start);
-    wait (n_sent >= N_REQ);
-    draining = 1'b1;
+  task automatic drain(input string what);
+    part_ins = 1'b0;
     fork
       wait (n_served == n_sent);
       begin
         repeat (20000) @(posedge i_clk);
-        err($sformatf("drain: %0d of %0d requests served", n_served, n_sent));
+        err($sformatf("drain after %s: %0d of %0d requests served", what, n_served, n_sent));
       end
     join_any
     disable fork;
-    repeat (50) @(posedge i_clk);
+    repeat (20) @(posedge i_clk);
+  endtask
+
+  task automatic print_part(input part_e p);
+    $display("%s: %s: %0d entries, largest wait %0d cycles, %0d at the cap (%0d) or longer, %s",
+             NAME, part_name(p), part_n[p], part_max[p], part_capped[p], cfg.sched.starve_cap,
+             $sformatf("%0d over the bound (%0d)", part_viol[p],
+                       cfg.sched.starve_cap + STARVE_SLACK));
+  endtask
+
+  initial begin
+    int unsigned r;
+    o_done   = 1'b0;
+    n_sent   = 0;
+    part     = PART_RAND;
+    part_ins = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      part_max[p]    = 0;
+      part_n[p]      = 0;
+      part_capped[p] = 0;
+      part_viol[p]   = 0;
+    end
+    wait (i_start);
+    part_ins = 1'b1;
+    wait (n_sent >= N_REQ);
+    drain(part_name(PART_RAND));
+    print_part(PART_RAND);
+    // The directed cases run at the seed's cap, or at 128 where the seed has no bound (4,000).
+    if (cfg.sched.starve_cap >= 1000) begin
+      cfg.sched.starve_cap  = 12'd128;
+      cfg.sched.starve_prep = csr_cfg_default(CFG).sched.starve_prep;
+    end
+    part = PART_A;
+    for (r = 0; r < N_CASE_A; r++) begin
+      a_bank    = $urandom_range(NB - 1);
+      a_row_hit = $urandom_range(3);
+      a_row_x   = (a_row_hit + 1 + $urandom_range(2)) % 4;
+      a_row_y   = (a_row_x + 1) % 4;
+      if (a_row_y == a_row_hit) a_row_y = (a_row_y + 1) % 4;
+      a_y_dly   = $urandom_range(8);
+      a_t       = 0;
+      a_x_sent  = 1'b0;
+      a_y_sent  = 1'b0;
+      a_wait_x  = -1;
+      a_wait_y  = -1;
+      part_ins  = 1'b1;
+      wait (a_x_sent && a_y_sent && (a_t >= A_T0 + longint'(cfg.sched.starve_cap) + A_TAIL));
+      drain($sformatf("case A repetition %0d", r));
+      $display("%s: case A repetition %0d: bank %0d, hits to row %0d; %s %0d cycles, %s %0d cycles",
+               NAME, r, a_bank, a_row_hit, $sformatf("read to row %0d waited", a_row_x), a_wait_x,
+               $sformatf("write to row %0d waited", a_row_y), a_wait_y);
+      if ((a_wait_x < 0) || (a_wait_y < 0)) begin
+        err($sformatf("case A repetition %0d: the read or the write not served", r));
+      end
+    end
+    print_part(PART_A);
+    for (int p = PART_B_RD; p <= PART_B_WR; p++) begin
+      part     = part_e'(p);
+      b_bank   = $urandom_range(NB - 1);
+      b_row    = 16 + $urandom_range(1000);
+      b_sent   = 0;
+      part_ins = 1'b1;
+      wait (b_sent >= N_CASE_B);
+      drain(part_name(p));
+      print_part(part_e'(p));
+      if (part_n[p] != N_CASE_B) begin
+        err($sformatf("%s: %0d of %0d entries served", part_name(p), part_n[p], N_CASE_B));
+      end
+    end
     $display("%s: %0d requests served, largest wait %0d cycles, %0d cycles", NAME, n_served,
              max_wait, cyc);
     o_done = 1'b1;
