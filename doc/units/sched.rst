@@ -483,7 +483,28 @@ with the rank of an entry taken as its global bank index divided by 32.
 Bench runs
 ----------
 
-RESULTS_PLACEHOLDER
+Main's scheduler (tree ``a797038``, the scheduler before the starved-owner change) with a
+working version of this bench that differs from the committed one in three settings (the caps
+drawn at random rather than by seed; in case A the hit stream on 45 % of the cycles; in case B
+each request on another of the bank's four rows than the one before), ``dv/run_tests.py
+--build build/t1 --jobs 2 --build-jobs 2 --tier full --only unit.sched``: all 12 runs fail on
+the bound (the failure every later change of the scheduler must remove), every other check
+passing. Largest waits of case A (cap 128, bound 160): server-rdimm 192, 172, 168, 179 cycles
+(seeds 1 to 4), server-ddr5 184, 182, 182, 195, 197, 177 (seeds 1 to 6); in every repetition
+at server-rdimm X or Y waited the cap or longer, so the case makes the traced situation. Case B
+(writes): server-ddr5 285 to 329 cycles over 160 (seeds 1 to 6, 20 to 26 entries over the bound
+of 40), server-rdimm 173 (seeds 3 and 4), automotive-x8 135 against 80 (cap 48, seed 1); case B
+(reads) stayed within the bound at DDR4 with four rows per bank (rows repeat inside the queue,
+so most entries were row hits), which is why the committed case gives every request a row of its
+own. Random part: server-rdimm 189 and 168 cycles with the cap of 128 (seeds 1, 3), server-ddr5
+165 to 175 (cap 128) and 122, 97 (cap 48, bound 80), automotive-x8 153 (cap 48). Run time
+per seed, measured beside the previous bench under the same host load (the binaries run one
+after the other in one slot): seed 1 12.6 s against 11.3 s, seed 2 9.8 s against 10.8 s.
+
+Not yet run: the committed bench (``8c77b3c``: caps by seed, case A's hit stream on 70 % of the
+cycles, case B's rows of their own) on any scheduler, including the starved-owner scheduler
+(the tree that merges it, ``63fe2c9``); its sources passed the Verible format check. The
+failing seeds are listed in the known issues with the figures above.
 
 What was run
 ============
