@@ -1413,7 +1413,11 @@ starvation         ``ddr5_perf_starve``: the load and register setting of the DD
                    decoder of the DFI agent), less the cycles of its rank inside a REFab (REFab
                    to REFab + tRFC1; REFsb is counted, not excluded), taken once the DFI is
                    idle; every insert must be matched; line ``PERF max_queue_wait_ddr5``;
-                   target <= 160 cycles (architecture page, server-ddr5 targets)
+                   target <= 160 cycles (architecture page, server-ddr5 targets). First run
+                   (tree ``63fe2c9``, the starved-owner scheduler merged; the build of
+                   ``dv/run_tests.py --build build/m1 --only perf_starve``, its binary run with
+                   ``+TEST=ddr5_perf_starve +SEED=1``): 184 cycles, missed (listed); 5,994
+                   inserts, all matched
 =================  ==========================================================================
 
 CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) as well
