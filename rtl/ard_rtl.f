@@ -104,6 +104,8 @@ rtl/rdret/ard_rdret_rden_ddr5.sv
 rtl/rdret/ard_rdret.sv
 rtl/cim/ard_cim_cnt.sv
 rtl/cim/ard_cim_tcopy.sv
+rtl/cim/ard_cim_state_bank.sv
+rtl/cim/ard_cim_state_rank.sv
 rtl/cim/ard_cim_state.sv
 rtl/cim/ard_cim_check.sv
 rtl/cim/ard_cim_inj.sv

@@ -69,6 +69,65 @@ package ard_cim_pkg;
     logic [1:0] fgr;   // refresh mode of REF_CTRL: FGR_MODE_1X, FGR_MODE_2X, FGR_MODE_4X
   } cim_dly_t;
 
+  // Final commands of one cycle, decoded once by ard_cim_state for its bank and rank blocks.
+  typedef struct packed {
+    logic row_act;
+    logic row_pre;
+    logic row_prea;
+    logic row_ref;
+    logic row_mrs;
+    logic row_mr3;      // MRS to MR3 ({BG0, BA1, BA0} = 3)
+    logic row_zq;       // ZQCS or ZQCL
+    logic row_pde;
+    logic row_pdx;
+    logic row_sre;
+    logic row_srx;
+    logic col_any;      // a column command is valid
+    logic col_rd;       // valid RD or RDA
+    logic col_wr;       // valid column command that is not a read (taken as a WR)
+    logic col_ap;       // RDA or WRA code (valid not included)
+    logic col_rd_code;  // read code (valid not included: value selects only)
+    logic col_first;    // both valid, the column command on the earlier phase
+  } cim_cmd_t;
+
+  // Counter load values of one cycle: each delay plus its command's phase, for the start of
+  // the next cycle (ld_next), formed once per command for every bank and rank block.
+  typedef struct packed {
+    nck_t rc;
+    nck_t rp;
+    nck_t ras;
+    nck_t ras_rp;
+    nck_t rcd;
+    nck_t rrd_s;
+    nck_t rrd_l;
+    nck_t faw;
+    nck_t rfc;
+    nck_t xs;
+    nck_t xsdll;
+    nck_t xp;
+    nck_t mrd;
+    nck_t mod;
+    nck_t zq;           // tZQCS or tZQCL by the command
+    nck_t cke;          // tCKE, or tCKESR after SRE
+    nck_t rtp;
+    nck_t wr;
+    nck_t ap;           // auto-precharge: tRTP + tRP after RDA, tWR + tRP after WRA
+    nck_t ccd_s;
+    nck_t ccd_l;
+    nck_t wtr_s;
+    nck_t wtr_l;
+    nck_t wburst;
+    nck_t rd2rd;
+    nck_t wr2wr;
+    nck_t wr2rd;
+    nck_t rd2wr;
+    nck_t rdpden;
+    nck_t wrpden;
+    nck_t wr_rda;
+    nck_t wr_end_now;   // end of a WR's write recovery, in nCK from the start of this cycle
+    nck_t ras_end_act;  // ACT + tRAS of this cycle's ACT, in nCK from the start of this cycle
+  } cim_ld_t;
+
   // Fine-granularity refresh modes as the monitor counts them (REF_CTRL or MR3 A8:A6)
   localparam logic [1:0] FGR_MODE_1X = 2'd0;
   localparam logic [1:0] FGR_MODE_2X = 2'd1;
