@@ -686,9 +686,14 @@ encoder), CA parity (3, command monitor), write CRC (4: pattern XORed onto the C
 ``device``), write-buffer bits (5: pattern XORed onto data byte ``pin`` of the row written, after
 its SEC-DED check bits: one bit set gives a corrected error, two a double error), W-channel
 parity at a port (6: the W beat is taken as having a parity error at port ``device``), monitor
-rule (7, command monitor), timing-copy parity (8, command monitor). For kinds 0, 1, 2, 4, 5
-and 6, after a rising edge of enable, ``INJ_SKIP`` eligible writes pass, then the next one is
-corrupted (with once) or every following one; with address match only writes to ``INJ_ADDR`` are
+rule (7, command monitor), timing-copy parity (8, command monitor), DDR5 read capture order (9,
+server-ddr5 only: the read capture of subchannel ``device`` keeps half 0 of an eligible read
+from the syndrome unit, whose half 1 then arrives alone, a capture order fault; the read is
+handled like one with a missing read-data valid: retried, SLVERR after ``retry_max`` retries,
+fault source 8 rd_valid; every read of that subchannel is eligible, ``addr_match`` does not
+apply; see ``doc/units/dpath_ddr5.rst``, "Read capture"). For kinds 0, 1, 2, 4, 5, 6 and 9,
+after a rising edge of enable, ``INJ_SKIP`` eligible writes (kind 9: reads) pass, then the next
+one is corrupted (with once) or every following one; with address match only writes to ``INJ_ADDR`` are
 eligible (kinds 0, 1, 2, 4). Kinds 3, 7 and 8 are the command monitor's: it selects the command
 with ``CIM_INJ_SEL`` and the pattern with ``CIM_INJ_XOR``, and a write to ``INJ_CTRL`` or
 ``CIM_INJ_SEL`` restarts its count (see "Command monitor, ALERT_n and replay").
@@ -1143,12 +1148,12 @@ Fault collector
      - FAULT_SRC_STATUS
      - W1C
      - 0x00000000
-     - [25:0] one sticky bit per fault source (table below)
+     - [28:0] one sticky bit per fault source (table below)
    * - 0x80C
      - FAULT_SRC_ENABLE
      - RW
-     - 0x0FFFFFFF
-     - [27:0] source enables; a disabled source sets nothing
+     - 0x1FFFFFFF
+     - [28:0] source enables; a disabled source sets nothing
    * - 0x810
      - FAULT_SEV0
      - RW
@@ -1157,8 +1162,8 @@ Fault collector
    * - 0x814
      - FAULT_SEV1
      - RW
-     - 0x001AAAAA
-     - [2n-31:2n-32] severity of source n (16..27)
+     - 0x011AAAAA
+     - [2n-31:2n-32] severity of source n (16..28)
    * - 0x818
      - FAULT_TEST
      - WO
@@ -1177,12 +1182,15 @@ scrub_ue (UE), 11 ca_alert (CE), 12 crc_alert (CE), 13 cim_viol (UE), 14 replay_
 alert_limit (fatal), 16 alert_tmo (fatal), 17 tim_copy_par (fatal), 18 tmo_init (fatal), 19
 tmo_ctrlupd (fatal), 20 tmo_phyupd (fatal), 21 tmo_lp (fatal), 22 tmo_quiesce (fatal), 23
 wdog_port (fatal), 24 wdog_refresh (fatal), 25 wdog_progress (fatal), 26 dev_degraded (UE),
-27 sec_deny (CE). Sources 0 to 3 and 8 come
+27 sec_deny (CE), 28 wr_subch (UE). Sources 0 to 3 and 8 come
 from the read return path, 4 to 6 from the write path, 7 from the ports, 9 from the error log,
 10 from the scrub unit, 11 to 17 from the command monitor, 21 and 22 from the refresh and power
 manager, 26 from the device-marking policy of the error log (one pulse each time a mark set
 without margin comes into force, see ``doc/units/scrub.rst``, "Margin policy"), 27 from the
-ports' secure-region filters, the others from the safety supervisor.
+ports' secure-region filters, 28 from the DDR5 write data stage of a subchannel (server-ddr5:
+the stored address of a line to be written names the other subchannel; the line is not
+written, see ``doc/units/dpath_ddr5.rst``, "Write data"; never at DDR4), the others from the
+safety supervisor.
 
 DFI sequencer, handshake timeouts and watchdogs
 -----------------------------------------------

@@ -406,7 +406,7 @@
 #define ARD_REG_FAULT_TEST              0x818u /* WO: 1 sets the FAULT_STATUS bit */
 #define ARD_REG_FAULT_CTRL              0x81Cu
 #define ARD_FAULT_CTRL_HALT             (1u << 0)
-#define ARD_NUM_FAULT_SRC               28u
+#define ARD_NUM_FAULT_SRC               29u
 /* Fault sources (bit numbers of FAULT_SRC_*) */
 #define ARD_FSRC_ECC_CE                 0u
 #define ARD_FSRC_ECC_UE                 1u
@@ -436,6 +436,7 @@
 #define ARD_FSRC_WDOG_PROGRESS          25u
 #define ARD_FSRC_DEV_DEGRADED           26u /* a no-margin mark came into force (pulse) */
 #define ARD_FSRC_SEC_DENY               27u /* access denied by a secure region */
+#define ARD_FSRC_WR_SUBCH               28u /* DDR5: write of the other subchannel, not written */
 
 /* Error log: first record since the clear and latest record */
 #define ARD_REG_ELOG_FIRST_ADDR         0x820u /* expected line address */

@@ -57,12 +57,15 @@ Interfaces
   SEC-DED write buffer (the corrected row in R+1; doc/units/wrpath.rst, "DDR5 (server-ddr5)").
 * ``o_poison_set_valid`` / ``o_poison_set_idx``: the line is written poisoned (stored poison,
   byte-parity, address-parity or address mismatch), so that the buffer can mark the row as the
-  DDR4 path does; ``o_enc_par_err``: one pulse per line with a parity or address mismatch.
+  DDR4 path does; ``o_enc_par_err``: one pulse per line with a parity or address mismatch;
+  ``o_subch_err``: one pulse per line whose stored address names the other subchannel (the
+  line is not written, see below; fault source 28 ``wr_subch`` in the channel).
 * DFI: ``o_dfi_wrdata`` (320 bits), ``o_dfi_wrdata_en`` per phase, ``o_dfi_wrdata_cs_n`` per
   phase and rank (the target rank low on the burst's phases); ``o_wr_beats`` = 2 x enabled
   phases (registered with the data).
 * Settings, static during traffic: ``i_tphy_wrlat`` (phases, 12..72), ``i_fold_en``,
-  ``i_inject`` (``inject_cfg_t``) and ``i_inject_half``.
+  ``i_inject`` (``inject_cfg_t``) and ``i_inject_half``; ``i_subch``, the stage's subchannel
+  index (a constant of the channel).
 
 Pipeline
 --------
@@ -80,7 +83,8 @@ cycle     what happens
 R         write-buffer read request; injection arming for this write
 R+1       the buffer's answer registered (data, parity, address, address parity, poison)
 R+2       byte parity of the data, parity of the stored address, the stored rank, bank group,
-          bank and column against the command's; half 0 into ``ard_ecc_enc_ddr5`` (one
+          bank and column against the command's, the stored subchannel bit against
+          ``i_subch``; half 0 into ``ard_ecc_enc_ddr5`` (one
           registered stage) with the stored address folded (an address injection XORs into
           the injected half's address)
 R+3       half 1 into the encoder from the same registers; half 0 placed: check symbols XOR
@@ -94,6 +98,20 @@ T..T+2    the output register drives the DFI: a codeword's first phases OR the p
 Each codeword is placed like a DDR4 BL8 burst without CRC, one per cycle, so two WRs every two
 cycles (tCCD 8 nCK) abut on the bus without a gap; a codeword landing on a phase that the spill
 still holds is asserted (DFI overrun), as are two write-buffer reads in consecutive cycles.
+
+Subchannel check: the column command carries no subchannel, so a line that reached the wrong
+subchannel's write queue with its address parity intact (a routing fault between the arbiter
+and the queues) would be written over the line of the same rank, bank, row and column of this
+subchannel, with a valid codeword of its own address, and its own line would keep its older
+data. The stage compares bit 30 of the stored fold-layout address (bit 31 of the controller
+line address) with ``i_subch``; on a mismatch the line is not written: its burst enables no
+phase, drives no chip select and no data (the placement stage gates both halves), and
+``o_subch_err`` pulses with the line's half 0 placement (as ``o_enc_par_err``). The WR command
+itself has left in cycle c, before the write-buffer read (R >= c): the devices receive a WR
+without its data burst. What a DDR5 device stores then is not defined by the DFI; the device
+model stores nothing and reports a ``WRDATA`` violation (doc/units/ddr5_model.rst), so no
+top-level test plants this fault (no legal traffic and no diagnostic injection produces it);
+``unit.dpath5`` does, through its write-buffer model.
 
 Poison is applied in the placement stage as the check-symbol difference of the complemented
 address (the code is linear), not through the encoder's ``i_poison``: a parity or address
@@ -148,9 +166,26 @@ back.
 Valid check: each cycle the expected mask is the starting half's phases ``sp..3`` OR the
 completing half's phases ``0..sp-1``. A missing valid on an expected phase marks the read's line
 (``o_verr``), never the next read's and never shifting any data; a valid on a phase that no read
-expects raises only ``o_rd_valid_err``, as in the DDR4 read return path. A capture order fault of
-the syndrome unit (``o_order_err``) also marks the line; the capture never produces one
-(asserted).
+expects raises only ``o_rd_valid_err``, as in the DDR4 read return path.
+
+Capture order fault: the syndrome unit pairs the halves it receives by their half index, on its
+own state, and reports a half 1 without a held half 0 (``o_order_err`` with the line) or a half
+0 that meets a held one (``o_order_err`` alone, the cycle after that half 0; it then drops both
+halves 0, since neither can be paired with certainty). The capture handles both like a missing
+valid, so that the read return path retries the read and answers SLVERR when the retries run
+out (doc/units/rdret.rst, "Output actions"): a lone half 1's line leaves marked (``o_verr``);
+for a half 0 that met a held one, the held half's line leaves marked in that cycle, with the
+tag of the older half 0 (the capture keeps the tags of the last two halves 0; a lost line
+follows a half 0's completion and a captured line a half 1's, so the two never meet); and
+``o_rd_valid_err`` pulses in the cycle of the order fault (fault source 8 ``rd_valid``). The
+capture's half sequencing never produces an order fault by itself (asserted, except for the
+injection below); a fault in its sequencing flops is what the check covers.
+
+Diagnostic injection of a capture order fault (INJ_CTRL kind 9, ``INJ_RD_ORDER``, with
+``device`` = the subchannel, ``i_subch``): the arming rules of the write path (``en``,
+``skip``, ``once``) on the RDs/RDAs of the subchannel; an armed read carries a mark in its tag,
+and its half 0 does not enter the syndrome unit, which then sees its half 1 alone. The data
+move and the line register are unchanged. ``addr_match`` does not apply to this kind.
 
 Decoder hookup (``ard_rdret_dec_ddr5``)
 =======================================
@@ -158,12 +193,14 @@ Decoder hookup (``ard_rdret_dec_ddr5``)
 The captured line, with its syndromes forced to zero when ECC is off (``i_ecc_en``) or the line
 is marked (it then passes the decoder as clean and its data is not to be used, as in the DDR4
 read return path), goes through ``ard_rdret_hold`` (``RD_RET_CREDITS`` lines, a bypass when
-empty) into ``ard_ecc_dec_ddr5`` (marks ``i_dev_mark`` sampled when a line enters it). Output:
+empty) into ``ard_ecc_dec_ddr5`` (one decoder taking the two codewords in turn; marks
+``i_dev_mark`` sampled once per line when it enters). Output:
 valid/ready, the corrected line, the line's class (the worse of its two codewords), the worse
 half and each codeword's class, received address, corrected positions and their number, device
 and marks used, the syndromes, the mark ``o_verr`` and the tag; ``o_credit_return`` once per line
 taken. A clean line with nothing queued ahead leaves in X+1 (no added cycle); a line with
-nonzero syndromes 6 to 8 cycles later (doc/units/ecc.rst).
+nonzero syndromes 7 (erasures only) to 12 (both codewords on the slow path, no mark) cycles
+later (doc/units/ecc.rst, "Latency and throughput" of the DDR5 codeword).
 
 Credits: the scheduler issues a read only with one of the ``RD_RET_CREDITS`` read-return credits
 of the DDR4 read path, returned here; they cover the tag FIFO, the capture stage, the holding
@@ -182,6 +219,12 @@ Decisions where the specification was silent
   does in the DDR4 write path.
 * The injected codeword is a separate setting (``i_inject_half``) rather than a reuse of a
   pin or device bit.
+* A line whose stored address names the other subchannel is not written (no data burst for its
+  WR) rather than written poisoned: a poisoned burst would overwrite the line of this
+  subchannel that the command addresses. The WR itself cannot be withdrawn at this stage.
+* A capture order fault is a read-data valid fault (retry, SLVERR, ``rd_valid``) rather than a
+  fault source of its own: the architecture page's missing-valid rule covers a line without
+  complete data, and the half sequencing is part of the capture's data move.
 * An extra read-data valid marks no line (the DDR4 rule): the capture takes the data by latency,
   so the line on its expected phases is the read's; a shifted burst also drops an expected
   valid at its other end, which marks it.

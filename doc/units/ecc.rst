@@ -430,20 +430,32 @@ module                   role
                          capture delivers them (half 0, then half 1); half 0's syndromes held
                          until half 1's; the line leaves with both, registered at the end of
                          its half-1 cycle; ``o_order_err`` for a half 1 without a held half 0
-                         (with the line) or a half 0 replacing a held one (alone)
-``ard_ecc_dec_ddr5``     two ``ard_ecc_dec`` (32-pin x4 shape), one per codeword, accepting
-                         and delivering the same lines together; line class the worse of the
-                         two; per-codeword report fields; the marks sampled once per line
+                         (with the line) or a half 0 meeting a held one (alone; both halves
+                         0 are dropped, so neither is paired with the wrong half 1)
+``ard_ecc_dec_ddr5``     one ``ard_ecc_dec`` (32-pin x4 shape) taking the two codewords of a
+                         line in turn (codeword 0 in the line's acceptance cycle, codeword 1
+                         from a register in the next cycle that the decoder takes it); a
+                         pairing register for codeword 0's result; the line leaves with
+                         codeword 1's; a clean line that finds the unit empty bypasses it;
+                         line class the worse of the two; per-codeword report fields; the
+                         marks sampled once per line
 =======================  ====================================================================
 
-Decision: two decoders rather than one time-shared over two cycles. A clean line would fit a
-time-shared decoder (one codeword per cycle is the burst rate), but a failed device corrupts
-both codewords of every line it touches: time-shared, such lines would take the slow path one
-codeword after the other, a line every 8 cycles and up to 12 added cycles, outside the
-architecture's slow path (at most 8 added cycles, a new line at least every 4 cycles). With
-two decoders both codewords are decoded in parallel and the line meets both figures. The
-encoder and the syndrome unit are time-shared: they have no slow path, and one codeword per
-cycle is the subchannel's rate (a BL16 burst fills two controller cycles).
+Decision: one decoder per subchannel, time-shared over the two codewords, rather than one per
+codeword. The two codewords of a BL16 line arrive one per controller cycle, so one codeword
+per cycle through the decoder is the subchannel's line rate on the clean and the erasure paths
+(one marked device); two full decoders per subchannel (four at server-ddr5) cost their area
+for the slow path only. The price is on the slow path: the second codeword waits for the
+first (the key-equation stage takes a codeword every 4 cycles without a mark, every 2 with
+one), so a line with both codewords on the slow path adds up to 12 cycles, beyond the
+architecture's slow path figure (at most 8 added cycles, a new line at least every 4 cycles),
+and a line with one codeword on the slow path adds 9 without a mark (see the table below). A
+failed device that is not yet marked corrupts both codewords of every line it touches; such
+lines take the slow path one codeword after the other until the error log marks the device,
+after which they take the erasure path at the line rate. Lines behind a slow-path line wait
+in order; since the decoder drains one codeword per cycle, the line rate, a backlog behind a
+slow-path line drains only in the gaps of the read stream. The encoder and the syndrome unit
+are time-shared too: they have no slow path.
 
 Interfaces
 ----------
@@ -459,12 +471,21 @@ Interfaces
   ``i_mark``, ``i_tag``; ``o_valid``/``i_ready``, ``o_data`` (both halves corrected for CE),
   ``o_class`` (the worse), ``o_worse_half``, and per codeword ``o_cw_class``, ``o_addr_rx``
   (the reconstructed folded address, bit 31 the half index seen), ``o_err_pos``,
-  ``o_err_num``, ``o_err_dev``, ``o_mark_used``, ``o_syndrome``; ``o_tag``. ``o_ready`` is
-  the AND of the two decoders' (registered state only); both take a line only together, and
-  the line leaves when both offer it; ``o_valid`` does not depend on ``i_ready``. Codeword 0
-  carries the tag and both a sequence bit that toggles per line (asserted equal at the
-  output). The two line FIFOs push and pop together (a bypass happens only when both decoders
-  are empty and both codewords are clean, otherwise both push), so they hold the same lines.
+  ``o_err_num``, ``o_err_dev``, ``o_mark_used``, ``o_syndrome``; ``o_tag``. A line is
+  accepted whole: ``o_ready`` is high when no codeword 1 waits and the decoder can take a
+  codeword (registered state only); codeword 0 enters the decoder in the acceptance cycle and
+  codeword 1, held in a register with the line's marks, tag and expected address, in the next
+  cycle that the decoder takes it, so a line that enters the decoder keeps ``o_ready`` low in
+  the next cycle (the read capture delivers one line per two cycles). Each codeword carries the line's tag, its
+  half index and a sequence bit that toggles per line; a codeword 0 result waits in the
+  pairing register, and codeword 1's result leaves with it (asserted: same sequence bit, and a
+  result's half index always matches the pairing register's state). A clean line (both
+  syndromes zero) that finds the unit empty (no codeword 1 waiting, pairing register empty, no
+  codeword in the decoder) is offered at the output in its arrival cycle; taken, it never
+  enters the decoder; not taken, its codeword 0 goes into the pairing register as a clean
+  result and codeword 1 through the decoder, so the offered line stays stable. The output
+  multiplexer is selected by registered state (unit empty), and ``o_valid`` does not depend on
+  ``i_ready``.
 
 Latency and throughput
 ----------------------

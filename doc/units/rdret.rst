@@ -174,7 +174,8 @@ end is ``ard_rdret_ddr5``:
 * ``ard_rdret_dec_ddr5`` (doc/units/dpath_ddr5.rst, "Read capture" and "Decoder hookup"): the
   tag FIFO, the capture of the BL16 burst over two cycles with the ``dfi_rddata_valid`` check,
   both codewords' syndromes in the capture stage, the holding FIFO (``RD_RET_CREDITS`` lines)
-  and the two codewords' decoders. It takes ``d5_col_of(i_col_cmd)``, the read-queue entry, the
+  and the decoder, one ``ard_ecc_dec`` taking the two codewords in turn. It takes
+  ``d5_col_of(i_col_cmd)``, the read-queue entry, the
   kind from the lookup and the expected line ``d5_fold_addr(i_col_cmd.addr, 0)``; the devices
   of ``i_dev_mark`` (two marks at x4) go to both codewords' decoders, sampled when the line
   enters them.
@@ -194,7 +195,21 @@ end is ``ard_rdret_ddr5``:
   index field would change the report width that the DDR4 users and benches rely on.
 * Latency: last data phase (in the burst's second cycle) in X, the reorder-buffer write in X+1
   for a clean line with nothing queued ahead, as at DDR4: the table and the worse-codeword
-  selection add no register. A decoded line leaves 6 to 8 cycles later (doc/units/ecc.rst).
+  selection add no register. A decoded line leaves 7 to 12 cycles later (doc/units/ecc.rst,
+  "Latency and throughput" of the DDR5 codeword).
+* Ports of DDR5 only (tied off or unused at DDR4): ``i_subch``, the channel's subchannel index
+  (``ard_channel`` ties it to ``CH_IDX``), and ``i_inject``, the diagnostic injection settings,
+  of which the read capture uses kind 9 (``INJ_RD_ORDER``, a capture order fault of subchannel
+  ``device``). A capture order fault of the syndrome unit reaches this page's missing-valid
+  handling: the line it concerns arrives with ``verr`` set (retried with the valid retry count,
+  SLVERR when it runs out) and ``o_rd_valid_err`` pulses (fault source 8 ``rd_valid``);
+  doc/units/dpath_ddr5.rst, "Read capture".
+* Command address parity at DDR5: as at DDR4, ``line_addr_par`` of the RD's controller line
+  address (the expected address folded into both codewords) is compared with the read entry's
+  stored address parity when the RD issues, here into the read table rather than the tag FIFO;
+  a mismatch is ``addr_err`` with ``ecc_en`` (retried like an uncorrectable line, then
+  SLVERR). No top-level knob or injection can make the parities differ (the port computes the
+  parity of the address it maps); ``unit.wrrd5`` plants it through the lookup's parity.
 
 Verification at DDR5: unit bench ``dv/unit/wrrd5`` (``tb_wrrd5``, seed 1 in CI, seeds 2 and 3
 in the full list). It drives ``ard_wrpath`` and ``ard_rdret`` at ``CFG_SERVER_DDR5_CTRL``,

@@ -203,6 +203,11 @@ Decisions where the specification was silent:
   is retried (the ALERT_n recovery relies on it for the reads the DRAM ignored) and answered
   SLVERR when the retries run out; with a fatal reset severity every recovered CA parity error
   would have entered the fail-safe.
+* **Severity of a DDR5 write of the other subchannel.** Source 28 ``wr_subch`` (server-ddr5
+  only: the DDR5 write data stage found the stored line's subchannel bit different from its
+  subchannel and did not write the line, doc/units/dpath_ddr5.rst) resets to UE: the line's
+  own location keeps its older data and no retry is possible; software that treats this as a
+  controller fault can program it fatal.
 * **Stop.** In the cycle after the fault event (``o_stop``): the scheduler's ``i_halt`` holds
   queue issue (commands of the queues), the arbiter's port hold keeps every port's line
   request waiting (no new line enters the queues, so no write is posted OKAY after the fault),

@@ -248,9 +248,9 @@ class ard_reg_model;
     add_reg("FAULT_STATUS", 12'h800, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
     add_reg("FAULT_ENABLE", 12'h804, 32'h7, 32'h7, 32'hffff_ffff, ACC_RW);
     add_reg("FAULT_SRC_STATUS", 12'h808, 32'h0, 32'h0, 32'hffff_ffff, ACC_W1C);
-    add_reg("FAULT_SRC_ENABLE", 12'h80c, 32'h0fff_ffff, 32'h0fff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("FAULT_SRC_ENABLE", 12'h80c, 32'h1fff_ffff, 32'h1fff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("FAULT_SEV0", 12'h810, 32'h9411_5454, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
-    add_reg("FAULT_SEV1", 12'h814, 32'h001a_aaaa, 32'h00ff_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("FAULT_SEV1", 12'h814, 32'h011a_aaaa, 32'h03ff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("FAULT_TEST", 12'h818, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
     add_reg("FAULT_CTRL", 12'h81c, 32'h0, 32'h1, 32'hffff_ffff, ACC_RW);
     // Error log, device CE counters and marks.

@@ -5,8 +5,9 @@
 // that codeword (the expected line address with the half index in bit 31; zero with i_fold_en
 // low); half 0's syndromes are held until half 1's are ready, and the line leaves with both.
 // A half 1 without a held half 0, or a half 0 while one is held, is a capture order fault:
-// o_order_err pulses (with the line for a lone half 1, alone for a replaced half 0), so the
-// read return path can treat the line like one with a missing read-data valid.
+// o_order_err pulses (with the line for a lone half 1, alone for a half 0 that meets a held
+// one, which drops both: neither can be paired with certainty), so the read return path can
+// treat the line like one with a missing read-data valid.
 // Latency: the line's syndromes are registered at the end of its half-1 cycle (the cycle the
 // last data arrives), as for a DDR4 line: a clean line adds no cycle. Throughput: one half per
 // cycle, one line per two cycles. No backpressure.
@@ -85,12 +86,13 @@ module ard_ecc_syn_ddr5
     end
   end
 
-  // Control state: a half 0 is held from its result until the half 1 result leaves with it.
+  // Control state: a half 0 is held from its result until the half 1 result leaves with it; a
+  // second half 0 while one is held drops both (the next half 1 then leaves alone, marked).
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_r <= 1'b0;
     end else if (out_half0) begin
-      held_r <= 1'b1;
+      held_r <= !held_r;
     end else if (out_half1) begin
       held_r <= 1'b0;
     end

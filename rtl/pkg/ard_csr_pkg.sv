@@ -168,6 +168,7 @@ package ard_csr_pkg;
   localparam logic [3:0] INJ_PORT_PARITY = 4'd6;  // W-channel parity at port `device`
   localparam logic [3:0] INJ_MON_RULE = 4'd7;  // monitor rule (command monitor)
   localparam logic [3:0] INJ_TIMING_PARITY = 4'd8;  // timing-copy parity (command monitor)
+  localparam logic [3:0] INJ_RD_ORDER = 4'd9;  // DDR5 read capture: half 0 kept from syndromes
 
   // Diagnostic error injection (write path, port, monitor).
   typedef struct packed {

@@ -493,6 +493,7 @@ package ard_pkg;
     logic wdog_progress; // requests queued and no command for the programmed time
     logic dev_degraded;  // a device mark that leaves no check symbol for detection is in force
     logic sec_deny;      // an access denied by a secure region
+    logic wr_subch;      // DDR5: a write's stored line names the other subchannel (not written)
   } fault_src_t;
   localparam int unsigned NUM_FAULT_SRC = $bits(fault_src_t);
 

@@ -29,6 +29,10 @@ module ard_rdret
   // addr_fold_en and retry_max of the ECC settings)
   input  dfi_cfg_t                                  i_dfi,
   input  ecc_cfg_t                                  i_ecc,
+  // (DDR5 only: the read capture's diagnostic injection, kind INJ_RD_ORDER, and the subchannel
+  // index of this channel, a constant)
+  input  inject_cfg_t                               i_inject,
+  input  logic                                      i_subch,
   // verilator lint_on UNUSEDSIGNAL
   // Devices marked failed (error log), sampled by the decoder when a line enters it
   input  dev_mark_t                                 i_dev_mark,
@@ -166,6 +170,8 @@ module ard_rdret
       .i_rst_n           (i_rst_n),
       .i_dfi             (i_dfi),
       .i_ecc             (i_ecc),
+      .i_inject          (i_inject),
+      .i_subch           (i_subch),
       .i_dev_mark        (i_dev_mark),
       .i_col_cmd         (i_col_cmd),
       .i_lookup_kind     (i_lookup_kind),

@@ -7,6 +7,11 @@
 // dfi_rddata_valid: a missing valid marks the line (never shifts it; the next read keeps its
 // own phases); a valid on a phase that no read expects raises only the fault event. Each half
 // enters ard_ecc_syn_ddr5 in the cycle it completes, with the expected address folded in.
+// A capture order fault of the syndrome unit (o_order_err) is handled as a missing valid: a
+// half 1 without its half 0 leaves marked (o_verr), a half 0 that meets a held one makes the
+// held half's line leave marked in the next cycle (the syndrome unit drops both halves), and
+// o_rd_valid_err pulses. Diagnostic injection (kind INJ_RD_ORDER, `device` = i_subch) keeps
+// half 0 of a read from the syndrome unit, so that the fault and its handling can be tested.
 // Latency: last data phase in cycle X: the line, both codewords' syndromes and nonzero flags,
 // the mark and the tag are registered at the end of X (o_valid in X+1); a clean line adds no
 // cycle. Throughput: one read per two cycles (tCCD 8 nCK), back to back without a gap.
@@ -15,6 +20,7 @@
 // behind this stage (asserted: the tag FIFO never overflows).
 module ard_rdret_cap_ddr5
   import ard_pkg::*;
+  import ard_csr_pkg::*;
   import ard_ecc_pkg::*;
   import ard_ddr5_pkg::*;
   import ard_ddr5_cmd_pkg::*;
@@ -27,6 +33,11 @@ module ard_rdret_cap_ddr5
   input  logic [TIM_W-1:0]                                       i_trddata_en,  // phases
   input  logic [TIM_W-1:0]                                       i_tphy_rdlat,  // phases
   input  logic                                                   i_fold_en,
+  input  logic                                                   i_subch,       // injection
+  // verilator lint_off UNUSEDSIGNAL
+  // (the capture reads en, kind, device, once and skip of the injection settings)
+  input  inject_cfg_t                                            i_inject,
+  // verilator lint_on UNUSEDSIGNAL
   // Issued column commands of the subchannel and the tag of a RD/RDA
   // verilator lint_off UNUSEDSIGNAL
   // (the capture takes the kind and phase; the expected line comes with the tag)
@@ -83,6 +94,7 @@ module ard_rdret_cap_ddr5
     logic [RIW-1:0]         rq_idx;
     rd_kind_e               kind;
     logic [LINE_ADDR_W-1:0] addr;
+    logic                   inj;     // diagnostic injection: half 0 kept from the syndromes
   } tag_info_t;
 
   typedef struct packed {
@@ -149,11 +161,48 @@ module ard_rdret_cap_ddr5
     end
   end
 
+  // Injection arming (the write path's rules, on the reads of this subchannel): with `en` and
+  // kind INJ_RD_ORDER every RD/RDA of subchannel `device` is eligible; the first `skip` after a
+  // rising edge of `en` pass, then the next one is hit (with `once`), or every following one.
+  logic        inj_armed_r;
+  logic        inj_armed_nxt;
+  logic [15:0] inj_skip_cnt_r;
+  logic [15:0] inj_skip_cnt_nxt;
+  logic        inj_elig;
+  logic        inj_fire;
+
   always_comb begin
-    cmd_rd             = i_col_cmd.valid && ((i_col_cmd.cmd == D5_RD) || (i_col_cmd.cmd == D5_RDA));
+    cmd_rd   = i_col_cmd.valid && ((i_col_cmd.cmd == D5_RD) || (i_col_cmd.cmd == D5_RDA));
+    inj_elig = cmd_rd && i_inject.en && (i_inject.kind == INJ_RD_ORDER)
+            && (i_inject.device == 5'(i_subch)) && inj_armed_r;
+    inj_fire = inj_elig && (inj_skip_cnt_r == i_inject.skip);
+    inj_armed_nxt    = inj_armed_r;
+    inj_skip_cnt_nxt = inj_skip_cnt_r;
+    if (!i_inject.en) begin
+      inj_armed_nxt    = 1'b1;
+      inj_skip_cnt_nxt = '0;
+    end else if (inj_fire && i_inject.once) begin
+      inj_armed_nxt = 1'b0;
+    end else if (inj_elig && !inj_fire) begin
+      inj_skip_cnt_nxt = inj_skip_cnt_r + 16'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_armed_r    <= 1'b1;
+      inj_skip_cnt_r <= '0;
+    end else begin
+      inj_armed_r    <= inj_armed_nxt;
+      inj_skip_cnt_r <= inj_skip_cnt_nxt;
+    end
+  end
+
+  always_comb begin
     tag_in.info.rq_idx = i_col_rq_idx;
     tag_in.info.kind   = i_col_kind;
     tag_in.info.addr   = i_col_addr;
+    tag_in.info.inj    = inj_fire;
     tag_in.sp          = cfg_sp_r[i_col_cmd.phase];
     tag_in.due         = now_r + TS_W'(cfg_ofs_r[i_col_cmd.phase]);
   end
@@ -272,16 +321,22 @@ module ard_rdret_cap_ddr5
     end
   end
 
-  // Syndromes of each codeword beside the data move; half 0's are held until half 1's.
+  // Syndromes of each codeword beside the data move; half 0's are held until half 1's. An
+  // injected read's half 0 does not enter (the syndrome unit then sees its half 1 alone).
+  logic syn_in_valid;
   logic syn_valid;
   logic syn_order_err;
+
+  always_comb begin
+    syn_in_valid = comp && !(!comp_half && comp_info.inj);
+  end
 
   ard_ecc_syn_ddr5 #(
     .CFG(CFG)
   ) u_syn (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_valid    (comp),
+    .i_valid    (syn_in_valid),
     .i_half     (comp_half),
     .i_data     (comp_data),
     .i_check    (comp_check),
@@ -294,14 +349,20 @@ module ard_rdret_cap_ddr5
   );
 
   // Line registers: half 0's data and mark wait for half 1; the line leaves with the syndromes.
+  // The tags of the last two halves 0 are kept: when the syndrome unit reports a half 0 that met
+  // a held one (o_order_err without a line, the cycle after that half 0), the held half's line
+  // (the older tag) leaves marked, so that its read is answered by the missing-valid handling.
   logic            line_valid_r;
   logic [CW_W-1:0] h0_data_r;
   logic            h0_verr_r;
+  tag_info_t       h0_info_r;
+  tag_info_t       lost_info_r;
   logic [CW_W-1:0] h1_data_r;
   tag_info_t       line_info_r;
   logic            line_verr_r;
   logic            comp_h0;
   logic            comp_h1;
+  logic            order_lost;
 
   always_comb begin
     comp_h0 = comp && !comp_half;
@@ -318,8 +379,10 @@ module ard_rdret_cap_ddr5
 
   always_ff @(posedge i_clk) begin
     if (comp_h0) begin
-      h0_data_r <= comp_data;
-      h0_verr_r <= comp_verr;
+      h0_data_r   <= comp_data;
+      h0_verr_r   <= comp_verr;
+      h0_info_r   <= comp_info;
+      lost_info_r <= h0_info_r;
     end
     if (comp_h1) begin
       h1_data_r   <= comp_data;
@@ -328,13 +391,16 @@ module ard_rdret_cap_ddr5
     end
   end
 
+  // A lost line never meets a captured line: it follows a half 0's completion, a line follows a
+  // half 1's, and at most one half completes per cycle.
   always_comb begin
-    o_valid  = line_valid_r;
-    o_data   = {h1_data_r, h0_data_r};
-    o_verr   = line_verr_r || syn_order_err;
-    o_rq_idx = line_info_r.rq_idx;
-    o_kind   = line_info_r.kind;
-    o_addr   = line_info_r.addr;
+    order_lost = syn_order_err && !syn_valid;
+    o_valid    = line_valid_r || order_lost;
+    o_data     = {h1_data_r, h0_data_r};
+    o_verr     = line_verr_r || syn_order_err;
+    o_rq_idx   = order_lost ? lost_info_r.rq_idx : line_info_r.rq_idx;
+    o_kind     = order_lost ? lost_info_r.kind : line_info_r.kind;
+    o_addr     = order_lost ? lost_info_r.addr : line_info_r.addr;
   end
 
   // Events.
@@ -351,7 +417,8 @@ module ard_rdret_cap_ddr5
     end
   end
 
-  assign o_rd_valid_err = rd_valid_err_r;
+  // A capture order fault is a read-data valid fault of the line it marks.
+  assign o_rd_valid_err = rd_valid_err_r || syn_order_err;
   assign o_rd_beats     = rd_beats_r;
 
 `ifndef SYNTHESIS
@@ -378,10 +445,14 @@ module ard_rdret_cap_ddr5
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(comp_head && comp_tail));
   a_phases_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_mask & tail_mask) == '0);
-  // Halves pair up in order: the syndrome unit never sees a capture order fault, and the line
-  // register leaves together with its syndromes.
+  // Halves pair up in order: the syndrome unit sees a capture order fault only for an injected
+  // read (its half 1 alone, with the line), and the line register leaves together with its
+  // syndromes.
   a_no_order_err :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !syn_order_err);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    syn_order_err |-> (line_valid_r && line_info_r.inj));
+  a_lost_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_lost |-> !line_valid_r);
   a_syn_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) syn_valid == line_valid_r);
   a_line_known :

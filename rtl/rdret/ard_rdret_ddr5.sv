@@ -10,7 +10,7 @@
 // the RD and read by the decoded line's entry (a read-queue entry has at most one read between
 // issue and hand-off: it stays issued until its line is handed off).
 // Latency: that of ard_rdret_dec_ddr5: last data phase (in the burst's second cycle) in X, a
-// clean line with nothing queued ahead at the output in X+1, a decoded line 6 to 8 cycles
+// clean line with nothing queued ahead at the output in X+1, a decoded line 7 to 12 cycles
 // later; the table adds no cycle.
 // Handshakes: as ard_rdret_dec: DFI read data never backpressured, decoded lines valid/ready
 // (i_ready may depend on the outputs but not on o_valid).
@@ -30,6 +30,9 @@ module ard_rdret_ddr5
   input  dfi_cfg_t                            i_dfi,
   input  ecc_cfg_t                            i_ecc,
   // verilator lint_on UNUSEDSIGNAL
+  // Diagnostic injection (the read capture's kind INJ_RD_ORDER)
+  input  inject_cfg_t                         i_inject,
+  input  logic                                i_subch,      // this subchannel's index
   // Devices marked failed, sampled by the decoder when a line enters it (both codewords)
   input  dev_mark_t                           i_dev_mark,
   // Issued column commands and the read-queue entry of a RD/RDA (looked up in its cycle)
@@ -109,7 +112,7 @@ module ard_rdret_ddr5
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Capture, holding FIFO and the two codewords' decoders
+  // Capture, holding FIFO and the decoder (the two codewords in turn)
   // ---------------------------------------------------------------------------------------------
   err_class_e                                     dec_class;
   logic                                           dec_worse;
@@ -137,6 +140,8 @@ module ard_rdret_ddr5
     .i_tphy_rdlat      (i_dfi.tphy_rdlat),
     .i_fold_en         (i_ecc.addr_fold_en),
     .i_ecc_en          (i_ecc.ecc_en),
+    .i_inject          (i_inject),
+    .i_subch           (i_subch),
     .i_dev_mark        (i_dev_mark),
     .i_col_cmd         (d5_col_of(i_col_cmd)),
     .i_col_rq_idx      (cmd_idx),

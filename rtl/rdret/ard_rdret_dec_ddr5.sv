@@ -7,13 +7,15 @@
 // The outputs are the decoded lines in DRAM return order with their tag; the retry, reorder
 // and RMW actions of the read return path act on them.
 // Latency: last data phase in cycle X: a clean line with nothing queued ahead leaves in X+1;
-// a line with nonzero syndromes 6 (erasures only) to 8 (slow path) cycles later.
+// a line with nonzero syndromes 7 (erasures only) to 12 (both codewords on the slow path) cycles
+// later (ard_ecc_dec_ddr5). A capture order fault leaves as a missing valid (ard_rdret_cap_ddr5).
 // Handshakes: DFI read data never backpressured; decoded lines valid/ready (i_ready may depend
 // on the outputs, not on o_valid); o_credit_return pulses once per line taken. The scheduler
 // issues a read only with one of RD_RET_CREDITS credits, which cover the tag FIFO, the capture
 // stage, the holding FIFO and the decoder (asserted).
 module ard_rdret_dec_ddr5
   import ard_pkg::*;
+  import ard_csr_pkg::*;
   import ard_ecc_pkg::*;
   import ard_ddr5_pkg::*;
   import ard_ddr5_cmd_pkg::*;
@@ -27,6 +29,8 @@ module ard_rdret_dec_ddr5
   input  logic [TIM_W-1:0]                                       i_tphy_rdlat,  // phases
   input  logic                                                   i_fold_en,
   input  logic                                                   i_ecc_en,
+  input  inject_cfg_t                                            i_inject,      // capture kind
+  input  logic                                                   i_subch,       // injection
   // Devices marked failed, sampled by the decoder when a line enters it
   input  dev_mark_t                                              i_dev_mark,
   // Issued column commands of the subchannel and the tag of a RD/RDA
@@ -106,6 +110,8 @@ module ard_rdret_dec_ddr5
     .i_trddata_en      (i_trddata_en),
     .i_tphy_rdlat      (i_tphy_rdlat),
     .i_fold_en         (i_fold_en),
+    .i_subch           (i_subch),
+    .i_inject          (i_inject),
     .i_col_cmd         (i_col_cmd),
     .i_col_rq_idx      (i_col_rq_idx),
     .i_col_kind        (i_col_kind),

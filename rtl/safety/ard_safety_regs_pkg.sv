@@ -129,7 +129,7 @@ package ard_safety_regs_pkg;
   } fault_sev_e;
 
   // Fault source index n (FAULT_SRC_* bit n) is field n of fault_src_t counted from its first
-  // field (ecc_ce = 0 .. sec_deny = 27): bit NUM_FAULT_SRC-1-n of the packed struct.
+  // field (ecc_ce = 0 .. wr_subch = 28): bit NUM_FAULT_SRC-1-n of the packed struct.
   function automatic logic [31:0] fault_src_bits(input fault_src_t src);
     logic [NUM_FAULT_SRC-1:0] packed_src;
     logic [31:0] bits;
@@ -142,7 +142,8 @@ package ard_safety_regs_pkg;
   endfunction
 
   // Reset severity per source index (doc/units/safety.rst): corrected or recovered events are
-  // CE, lost or poisoned data UE, handshake timeouts, watchdogs and alert limits fatal. A fatal
+  // CE, lost or poisoned data UE (a DDR5 line not written for its subchannel bit included),
+  // handshake timeouts, watchdogs and alert limits fatal. A fatal
   // event enters the fail-safe state: a missing or extra read valid is UE (the read is retried,
   // the ALERT_n recovery relies on it; exhausted retries answer SLVERR), not fatal.
   localparam logic [31:0] FAULT_SEV0_RESET = {
@@ -164,7 +165,8 @@ package ard_safety_regs_pkg;
     2'(SEV_CE)  //  0 ecc_ce
   };
   localparam logic [31:0] FAULT_SEV1_RESET = {
-    8'h00,  // 31..28 no source
+    6'h00,  // 31..29 no source
+    2'(SEV_UE),  // 28 wr_subch (DDR5: the line is not written)
     2'(SEV_CE),  // 27 sec_deny
     2'(SEV_UE),  // 26 dev_degraded
     2'(SEV_FATAL),  // 25 wdog_progress

@@ -965,6 +965,7 @@ module ard_channel
   logic                          wbuf_ce;
   logic                          wbuf_ue;
   logic                          enc_par_err;
+  logic                          wr_subch_err;   // DDR5: a line of the other subchannel
   logic [3:0]                    wr_beats;
   logic                          ecc_ce;
   logic                          ecc_ue;
@@ -982,6 +983,7 @@ module ard_channel
     .i_rst_n           (be_rst_n),
     .i_dfi             (cfg.dfi),
     .i_ecc             (cfg.ecc),
+    .i_subch           (1'(CH_IDX)),
     .i_inject          (cfg.inject),
     .i_op_valid        (wb_op_valid),
     .i_op_idx          (wb_op_idx),
@@ -1021,6 +1023,7 @@ module ard_channel
     .o_wbuf_ce         (wbuf_ce),
     .o_wbuf_ue         (wbuf_ue),
     .o_enc_par_err     (enc_par_err),
+    .o_subch_err       (wr_subch_err),
     .o_wr_beats        (wr_beats)
   );
 
@@ -1031,6 +1034,8 @@ module ard_channel
     .i_rst_n            (be_rst_n),
     .i_dfi              (cfg.dfi),
     .i_ecc              (cfg.ecc),
+    .i_inject           (cfg.inject),
+    .i_subch            (1'(CH_IDX)),
     .i_dev_mark         (dev_mark),
     .i_col_cmd          (col_cmd),
     .o_lookup_idx       (rq_lookup_idx),
@@ -1281,6 +1286,7 @@ module ard_channel
     o_fault_src.tim_copy_par = cim_fault_tim_copy_par;
     o_fault_src.tmo_lp       = refresh_fault_tmo_lp;
     o_fault_src.tmo_quiesce  = refresh_fault_tmo_quiesce;
+    o_fault_src.wr_subch     = wr_subch_err;
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -30,6 +30,8 @@ module ard_wrpath
   // ECC settings)
   input  dfi_cfg_t                                  i_dfi,
   input  ecc_cfg_t                                  i_ecc,
+  // (DDR5 only: the subchannel index of this channel, a constant)
+  input  logic                                      i_subch,
   // verilator lint_on UNUSEDSIGNAL
   input  inject_cfg_t                               i_inject,
   // Write-buffer operations from ard_arb
@@ -79,6 +81,7 @@ module ard_wrpath
   output logic                                      o_wbuf_ce,
   output logic                                      o_wbuf_ue,
   output logic                                      o_enc_par_err,
+  output logic                                      o_subch_err,      // DDR5: line not written
   output logic [3:0]                                o_wr_beats        // data beats this cycle
 );
 
@@ -203,6 +206,8 @@ module ard_wrpath
       .o_enc_par_err      (o_enc_par_err),
       .o_wr_beats         (o_wr_beats)
     );
+    // A DDR4 channel's lines carry no subchannel bit (bit 31 of the line address is reserved).
+    assign o_subch_err = 1'b0;
   end else begin : g_wdata_ddr5
     // DDR5 (one BL16 burst per line, two codewords): the stage reads the whole line in one
     // write-buffer read and takes the row's line address, address parity and poison in the
@@ -249,6 +254,7 @@ module ard_wrpath
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_tphy_wrlat      (i_dfi.tphy_wrlat),
+      .i_subch           (i_subch),
       .i_fold_en         (i_ecc.addr_fold_en),
       .i_inject          (d5_inject),
       .i_inject_half     (i_inject.pin[6]),
@@ -267,6 +273,7 @@ module ard_wrpath
       .o_dfi_wrdata_en   (o_dfi_wrdata_en),
       .o_dfi_wrdata_cs_n (o_dfi_wrdata_cs_n),
       .o_enc_par_err     (o_enc_par_err),
+      .o_subch_err       (o_subch_err),
       .o_wr_beats        (o_wr_beats)
     );
 

@@ -6,7 +6,9 @@
 // write-buffer read cycle R = T-4. Stages: R read request; R+1 line, address, parity and poison
 // from the write buffer registered; R+2 parity and address checks, half 0 (beats 0-7) into
 // ard_ecc_enc_ddr5; R+3 half 1 into the encoder, half 0 placed on phases sp..3 of T and the
-// spill register; R+4 half 1 placed; the output register drives the DFI.
+// spill register; R+4 half 1 placed; the output register drives the DFI. A line whose stored
+// address names the other subchannel (bit 30 of the fold layout against i_subch) is not written:
+// its burst leaves no data enable, chip select or data on the DFI, and o_subch_err pulses.
 // Handshakes: none. The write-buffer read port has the highest priority and answers one cycle
 // after o_rd_req; the scheduler spaces WRs by tCCD (at least two cycles, 8 nCK), which keeps
 // bursts from overlapping (asserted). tphy_wrlat range: 12..72 phases.
@@ -23,6 +25,7 @@ module ard_wrpath_wdata_ddr5
   input  logic                                     i_rst_n,
   // Configuration (static during traffic)
   input  logic [TIM_W-1:0]                         i_tphy_wrlat,   // phases
+  input  logic                                     i_subch,        // this stage's subchannel
   input  logic                                     i_fold_en,
   input  inject_cfg_t                              i_inject,
   input  logic                                     i_inject_half,  // codeword the pattern hits
@@ -46,6 +49,7 @@ module ard_wrpath_wdata_ddr5
   output logic [DFI_PHASES-1:0][CFG.NUM_RANKS-1:0] o_dfi_wrdata_cs_n,
   // Events
   output logic                                     o_enc_par_err,  // parity or address check
+  output logic                                     o_subch_err,    // line of the other subch.
   output logic [3:0]                               o_wr_beats      // data beats this cycle
 );
 
@@ -330,6 +334,7 @@ module ard_wrpath_wdata_ddr5
   logic [LB-1:0] c_par_calc;
   logic          c_par_err;
   logic          c_addr_err;
+  logic          c_subch_err;
 
   always_comb begin
     for (int k = 0; k < LB; k++) begin
@@ -342,6 +347,10 @@ module ard_wrpath_wdata_ddr5
               || (c_ent_r.rank[D5_RANK_W-1:DDR5_CW_RANK_W] != '0)
               || (c_addr_r.bg != c_ent_r.bg) || (c_addr_r.ba != c_ent_r.ba)
               || (c_addr_r.col != c_ent_r.col);
+    // The command carries no subchannel: a line routed to the wrong subchannel's queues (its
+    // address parity intact) would be written over the line of the same rank, bank and column
+    // here, with a valid codeword of its own address, and its own line would keep stale data.
+    c_subch_err = c_addr_r.subch != i_subch;
   end
 
   // Half 1 enters the encoder in the cycle after half 0, from the same stage-B registers (the
@@ -395,6 +404,7 @@ module ard_wrpath_wdata_ddr5
   // Per line (loaded with half 0, used by both halves' placement).
   logic                 d_poison_r;
   logic                 d_par_err_r;
+  logic                 d_drop_r;    // the line is not written (subchannel mismatch)
   logic [IDX_W-1:0]     d_idx_r;
   logic [D5_RANK_W-1:0] d_rank_r;
   logic [PHASE_W-1:0]   d_sp_r;
@@ -415,6 +425,7 @@ module ard_wrpath_wdata_ddr5
     if (c_valid_r) begin
       d_poison_r  <= c_poison_r || c_par_err || c_addr_err;
       d_par_err_r <= c_par_err || c_addr_err;
+      d_drop_r    <= c_subch_err;
       d_idx_r     <= c_ent_r.idx;
       d_rank_r    <= c_ent_r.rank;
       d_sp_r      <= c_ent_r.sp;
@@ -451,15 +462,19 @@ module ard_wrpath_wdata_ddr5
   end
 
   // Phase q of this output cycle takes pair q - sp; phase q of the next one pair q + 4 - sp.
+  // A dropped line enables no phase (both halves: d_drop_r is loaded with half 0 and held
+  // through half 1, the next line's half 0 loads it two cycles later at the earliest).
   logic [DFI_PHASES-1:0][PAIR_W-1:0] cur_data;
   logic [DFI_PHASES-1:0]             cur_en;
   logic [DFI_PHASES-1:0][PAIR_W-1:0] spill_data_nxt;
   logic [DFI_PHASES-1:0]             spill_en_nxt;
+  logic                              place;
 
   always_comb begin
     int unsigned j;
+    place = enc_valid && !d_drop_r;
     for (int q = 0; q < DFI_PHASES; q++) begin
-      cur_en[q]   = enc_valid && (q >= int'(d_sp_r));
+      cur_en[q]   = place && (q >= int'(d_sp_r));
       cur_data[q] = '0;
       if (q >= int'(d_sp_r)) begin
         cur_data[q] = d_pair[q-int'(d_sp_r)];
@@ -469,7 +484,7 @@ module ard_wrpath_wdata_ddr5
       spill_en_nxt[q]   = 1'b0;
       if (j < HALF_PHASES) begin
         spill_data_nxt[q] = d_pair[j];
-        spill_en_nxt[q]   = enc_valid;
+        spill_en_nxt[q]   = place;
       end
     end
   end
@@ -540,6 +555,7 @@ module ard_wrpath_wdata_ddr5
   assign o_poison_set_valid = d_first_r && d_poison_r;
   assign o_poison_set_idx   = d_idx_r;
   assign o_enc_par_err      = d_first_r && d_par_err_r;
+  assign o_subch_err        = d_first_r && d_drop_r;
 
 `ifndef SYNTHESIS
   // Supported write latency whenever a write is issued.

@@ -61,6 +61,8 @@ class dpath5_dfi;
     end
     r.x = (r.a + BURST_PHASES - 1) / 4;
     cap_cycle[r.x+1] = 1'b1;
+    // A capture order fault is reported with the line, in the cycle it leaves the capture.
+    if (r.order_inj) rd_err_cycle[r.x] = 1'b1;
   endfunction
 
   function bit idle(longint cyc);

@@ -85,17 +85,19 @@ class dpath5_env;
     while (!gen.done() && !timed_out) cycle(1'b1);
     while (!(dfi.idle(cyc) && sb.q.size() == 0) && !timed_out) cycle(1'b0);
     repeat (4) cycle(1'b0);
-    if (gen.par_q.size() != 0 || gen.poison_q.size() != 0) begin
-      $display("ERROR: round %0d: %0d parity events and %0d poisoned writes missing", i,
-               gen.par_q.size(), gen.poison_q.size());
+    if (gen.par_q.size() != 0 || gen.poison_q.size() != 0 || gen.subch_q.size() != 0) begin
+      $display("ERROR: round %0d: %0d parity events, %0d poisoned writes, %0d subchannel %s", i,
+               gen.par_q.size(), gen.poison_q.size(), gen.subch_q.size(), "events missing");
       gen.errors++;
       gen.par_q.delete();
       gen.poison_q.delete();
+      gen.subch_q.delete();
     end
   endtask
 
   task run(int unsigned rounds);
     vif.rst_n = 1'b0;
+    vif.subch = gen.subch;
     rnd = null;
     vif.inject = '0;
     vif.inject_half = 1'b0;
@@ -118,7 +120,9 @@ class dpath5_env;
     foreach (gen.n_fault[k]) s = {s, $sformatf(" %s %0d,", k, gen.n_fault[k])};
     $display("summary: %0d cycles, %0d writes (%0d back to back), %0d reads (%0d back to back)",
              cyc, gen.wr_id, gen.n_b2b_wr, gen.rd_id, gen.n_b2b_rd);
-    $display("write-buffer faults %0d, injected writes %0d", gen.n_wr_faults, gen.n_inj);
+    $display("write-buffer faults %0d (other subchannel %0d, not written), injected writes %0d",
+             gen.n_wr_faults, gen.n_subch, gen.n_inj);
+    $display("capture order faults injected %0d (each line marked, rd_valid event)", gen.n_rd_inj);
     $display("checked: %0d write bursts and %0d captured lines on the DFI, %0d decoded lines",
              dfi.n_wr_bursts, dfi.n_rd_bursts, sb.n_checked);
     $display("classes: clean %0d, CE %0d, ADDR %0d, POISON %0d, UE %0d", sb.n_by_class[0],

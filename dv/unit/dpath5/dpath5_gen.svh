@@ -7,7 +7,10 @@
 // possible one, and a possible command is left out with probability gap_pct. A command on
 // phase 3 takes phase 0 of the next cycle with its second CA word. A RD needs one of the
 // RD_RET_CREDITS read-return credits. The diagnostic injection is predicted here: it fires on
-// the write that the arming rules pick (skip eligible writes, then once).
+// the write (kinds 0 to 2) or the read of this subchannel (kind INJ_RD_ORDER, `device` = the
+// subchannel; another subchannel's setting hits nothing) that the arming rules pick (skip
+// eligible commands, then once). A write whose stored line names the other subchannel is not
+// written: no burst is expected for it, only an o_subch_err pulse.
 class dpath5_gen;
   vif_t        vif;
   dpath5_round rnd;
@@ -33,6 +36,9 @@ class dpath5_gen;
   int unsigned errors;
   dpath5_wr    par_q[$];         // writes expected to raise o_enc_par_err, in order
   dpath5_wr    poison_q[$];      // writes expected to be written poisoned, in order
+  dpath5_wr    subch_q[$];       // writes expected to pulse o_subch_err, in order
+  int unsigned n_subch;
+  int unsigned n_rd_inj;
 
   function new(vif_t v, dpath5_wbuf w, dpath5_dfi d, dpath5_sb s, bit sc);
     vif = v;
@@ -48,6 +54,8 @@ class dpath5_gen;
     n_b2b_wr = 0;
     n_b2b_rd = 0;
     n_inj = 0;
+    n_rd_inj = 0;
+    n_subch = 0;
     n_wr_faults = 0;
     errors = 0;
   endfunction
@@ -84,17 +92,31 @@ class dpath5_gen;
       w.data     = {16{$urandom()}};
       w.poison   = ($urandom_range(99) < rnd.poison_pct);
       if ($urandom_range(99) < rnd.wr_fault_pct) begin
-        f = $urandom_range(2);
-        w.par_fault  = (f == 0);
-        w.apar_fault = (f == 1);
-        w.mismatch   = (f == 2);
+        f = $urandom_range(3);
+        w.par_fault   = (f == 0);
+        w.apar_fault  = (f == 1);
+        w.mismatch    = (f == 2);
+        w.wrong_subch = (f == 3);
         col_flip = 7'($urandom_range(127, 1));
         if (w.mismatch) w.buf_addr.col = w.buf_addr.col ^ col_flip;
+        // The other subchannel's line, its address parity intact (the write buffer model
+        // computes the parity of the stored address).
+        if (w.wrong_subch) w.buf_addr.subch = !w.buf_addr.subch;
+        n_wr_faults++;
+      end else if (rnd.idx == 2 && i == 0) begin
+        // Round 2 always has one line of the other subchannel.
+        w.wrong_subch     = 1'b1;
+        w.buf_addr.subch  = !w.buf_addr.subch;
         n_wr_faults++;
       end
       wr_q.push_back(w);
     end
     n_rd_left = rnd.n_rd;
+    // Capture order injection: this subchannel in round 2 and in three of four other rounds,
+    // else the other subchannel (which must hit nothing here).
+    if (rnd.inj_kind == INJ_RD_ORDER) begin
+      rnd.inj_dev = ((rnd.idx == 2) || ($urandom_range(99) < 75)) ? int'(subch) : int'(!subch);
+    end
     inj_addr = wr_q[$urandom_range(wr_q.size() - 1)].addr;
     if (rnd.inj_addr_match) rnd.inj_skip = 0;
     inj_elig_cnt = 0;
@@ -137,7 +159,7 @@ class dpath5_gen;
     w.a   = 4 * (cyc + 1) + ph + rnd.wrlat;
     if (w.a == wr_free) n_b2b_wr++;
     wr_free = w.a + BURST_PHASES;
-    if (rnd.inj_en && !inj_done && inj_eligible(w)) begin
+    if (rnd.inj_en && rnd.inj_kind != INJ_RD_ORDER && !inj_done && inj_eligible(w)) begin
       if (inj_elig_cnt == rnd.inj_skip) begin
         w.inj = 1'b1;
         inj_done = 1'b1;
@@ -148,7 +170,12 @@ class dpath5_gen;
     end
     w.make_expected(rnd);
     wbuf.put(w);
-    dfi.expect_write(w);
+    if (w.wrong_subch) begin
+      subch_q.push_back(w);
+      n_subch++;
+    end else begin
+      dfi.expect_write(w);
+    end
     if (w.exp_par_err()) par_q.push_back(w);
     if (w.exp_poison()) poison_q.push_back(w);
     cmd       = d5_col_cmd_t'({$urandom(), $urandom()});
@@ -253,6 +280,16 @@ class dpath5_gen;
     rd_free  = r.a + BURST_PHASES;
     r.burst  = dfi.mem[r.addr];
     apply_fault(r, cyc);
+    if (rnd.inj_en && rnd.inj_kind == INJ_RD_ORDER && rnd.inj_dev == int'(subch) && !inj_done)
+        begin
+      if (inj_elig_cnt == rnd.inj_skip) begin
+        r.order_inj = 1'b1;
+        inj_done = 1'b1;
+        n_rd_inj++;
+      end else begin
+        inj_elig_cnt++;
+      end
+    end
     r.make_expected(rnd);
     dfi.expect_read(r);
     sb.expect_line(r);
@@ -307,8 +344,19 @@ class dpath5_gen;
     end
   endfunction
 
-  // Poison and parity events of the write stage, in write order.
+  // Poison, parity and subchannel events of the write stage, in write order.
   function void sample (longint cyc);
+    if (vif.subch_err === 1'b1) begin
+      if (subch_q.size() == 0) begin
+        $display("ERROR: cycle %0d: o_subch_err without a line of the other subchannel", cyc);
+        errors++;
+      end else begin
+        void'(subch_q.pop_front());
+      end
+    end else if (vif.subch_err !== 1'b0) begin
+      $display("ERROR: cycle %0d: o_subch_err unknown", cyc);
+      errors++;
+    end
     if (vif.enc_par_err === 1'b1) begin
       if (par_q.size() == 0) begin
         $display("ERROR: cycle %0d: o_enc_par_err without a faulty write-buffer line", cyc);

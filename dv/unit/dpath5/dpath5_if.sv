@@ -10,6 +10,7 @@ interface dpath5_if (
   import ard_ddr5_cmd_pkg::*;
 
   logic                          rst_n;
+  logic                          subch;        // the stages' subchannel index
   // Configuration
   logic [15:0]                   tphy_wrlat;
   logic [15:0]                   trddata_en;
@@ -40,6 +41,7 @@ interface dpath5_if (
   logic [3:0]                    dfi_wrdata_en;
   logic [3:0][1:0]               dfi_wrdata_cs_n;
   logic                          enc_par_err;
+  logic                          subch_err;
   logic [3:0]                    wr_beats;
   // DFI read data
   logic [319:0]                  dfi_rddata;

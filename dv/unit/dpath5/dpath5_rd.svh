@@ -14,6 +14,7 @@ class dpath5_rd;
   bit              drop;        // one expected valid left low
   int unsigned     drop_phase;
   bit              extra;       // a valid on the phase before the burst
+  bit              order_inj;   // the capture's injection keeps half 0 from the syndromes
   // expectation
   bit              exp_verr;
   int              cls;
@@ -36,9 +37,9 @@ class dpath5_rd;
   endfunction
 
   function void make_expected(dpath5_round rnd);
-    exp_verr = drop;
+    exp_verr = drop || order_inj;
     full_check = 1'b0;
-    if (drop || !rnd.ecc_en) begin
+    if (exp_verr || !rnd.ecc_en) begin
       cls      = ERR_NONE;
       cw_cls   = '{ERR_NONE, ERR_NONE};
       worse    = 0;

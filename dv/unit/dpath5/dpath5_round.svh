@@ -65,10 +65,17 @@ class dpath5_round;
     wr_fault_pct = (i < 2) ? 0 : $urandom_range(10);
     poison_pct   = (i < 2) ? 5 : $urandom_range(8);
     inj_en       = (i >= 2) && ($urandom_range(99) < 40);
-    r            = $urandom_range(2);
+    r            = $urandom_range(3);
+    // Round 2 always injects a capture order fault (the generator points it at its subchannel).
+    if (i == 2) begin
+      inj_en = 1'b1;
+      r      = 3;
+    end
     inj_kind     = (r == 0) ? INJ_PIN : ((r == 1) ? INJ_DEVICE : INJ_ADDR);
+    if (r == 3) inj_kind = INJ_RD_ORDER;
     inj_pin      = $urandom_range(39);
-    inj_dev      = $urandom_range(NUM_DEV - 1);
+    // INJ_RD_ORDER: `device` selects the subchannel (the other one's setting hits nothing).
+    inj_dev      = (r == 3) ? $urandom_range(1) : $urandom_range(NUM_DEV - 1);
     inj_pattern  = 8'($urandom_range(255, 1));
     inj_skip     = $urandom_range(5);
     inj_half     = 1'($urandom());

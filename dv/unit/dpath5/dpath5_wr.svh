@@ -11,6 +11,7 @@ class dpath5_wr;
   bit              par_fault;   // one byte-parity bit flipped in the write buffer
   bit              apar_fault;  // one address-parity bit flipped
   bit              mismatch;    // stored address of another column
+  bit              wrong_subch; // stored address of the other subchannel: not written
   bit              inj;         // the diagnostic injection fires on this write
   longint          c;           // command cycle
   int unsigned     ph;          // command phase

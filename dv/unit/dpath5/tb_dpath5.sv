@@ -4,8 +4,11 @@
 // (dpath5_env): random lines are written through the write buffer model, stored as driven on
 // the DFI write data and read back on the DFI read data with faults (one pin, one x4 device in
 // one or both halves, two devices, the line of another address, swapped halves, a dropped or
-// an extra read-data valid). Expected bursts and decoded lines come from the C++ model's DDR5
-// codec (dpath5_model.cpp), never from the RTL. Both stages see one column-command stream.
+// an extra read-data valid, the read capture's diagnostic injection of a capture order fault);
+// write-buffer lines carry byte-parity, address-parity, address and subchannel faults (a line
+// of the other subchannel must leave no burst on the DFI and pulse o_subch_err). Expected
+// bursts and decoded lines come from the C++ model's DDR5 codec (dpath5_model.cpp), never from
+// the RTL. Both stages see one column-command stream.
 // Plusargs: +SEED=<n>, +ROUNDS=<n> (default 12). Prints TEST PASSED only when every check
 // passed and every read was answered, else TEST FAILED.
 module tb_dpath5;
@@ -31,6 +34,7 @@ module tb_dpath5;
     .i_clk             (clk),
     .i_rst_n           (u_if.rst_n),
     .i_tphy_wrlat      (u_if.tphy_wrlat),
+    .i_subch           (u_if.subch),
     .i_fold_en         (u_if.fold_en),
     .i_inject          (u_if.inject),
     .i_inject_half     (u_if.inject_half),
@@ -49,6 +53,7 @@ module tb_dpath5;
     .o_dfi_wrdata_en   (u_if.dfi_wrdata_en),
     .o_dfi_wrdata_cs_n (u_if.dfi_wrdata_cs_n),
     .o_enc_par_err     (u_if.enc_par_err),
+    .o_subch_err       (u_if.subch_err),
     .o_wr_beats        (u_if.wr_beats)
   );
 
@@ -61,6 +66,8 @@ module tb_dpath5;
     .i_tphy_rdlat      (u_if.tphy_rdlat),
     .i_fold_en         (u_if.fold_en),
     .i_ecc_en          (u_if.ecc_en),
+    .i_inject          (u_if.inject),
+    .i_subch           (u_if.subch),
     .i_dev_mark        (u_if.dev_mark),
     .i_col_cmd         (u_if.col_cmd),
     .i_col_rq_idx      (u_if.col_rq_idx),
@@ -128,6 +135,9 @@ module tb_dpath5;
                  env.sb.n_checked != env.gen.rd_id) begin
       $display("TEST FAILED: %0d of %0d reads checked, %0d write bursts", env.sb.n_checked,
                env.gen.rd_id, env.dfi.n_wr_bursts);
+    end else if (rounds > 2 && (env.gen.n_rd_inj == 0 || env.gen.n_subch == 0)) begin
+      $display("TEST FAILED: %0d capture order faults injected, %0d lines of the other %s",
+               env.gen.n_rd_inj, env.gen.n_subch, "subchannel (each at least one expected)");
     end else begin
       $display("TEST PASSED: %0d write bursts and %0d decoded lines checked, 0 errors",
                env.dfi.n_wr_bursts, env.sb.n_checked);

@@ -6,7 +6,9 @@
 // device (CE), marks used and syndromes. While o_valid is high and i_ready low the outputs must
 // hold. With `measure` set, the added latency (output transfer cycle - acceptance cycle, with
 // i_ready high) is recorded per path of the line: clean (both codewords clean), erasure (no
-// codeword on the slow path, one at least on the erasure path), slow corrected and slow UE.
+// codeword on the slow path, one at least on the erasure path), slow corrected and slow UE,
+// and for the report per detailed path (detail_of: how many codewords take the erasure or the
+// slow path, and how many marks the line carries).
 // Beyond the policy a decoded codeword with positions other than the injected ones is a
 // miscorrection (counted). i_ready is random with ready_pct percent high.
 class ecc_ddr5_dec_checker;
@@ -36,6 +38,10 @@ class ecc_ddr5_dec_checker;
   int          lat_min[4];
   int unsigned lat_n[4];
   longint      lat_sum[4];
+  int          dlat_max[string];
+  int          dlat_min[string];
+  int unsigned dlat_n[string];
+  longint      dlat_sum[string];
   bit          hold;
   bit [511:0]  h_data;
   int unsigned h_cls;
@@ -79,6 +85,20 @@ class ecc_ddr5_dec_checker;
     if (!v.slow(0) && !v.slow(1)) return PATH_ERASURE;
     if (v.lcls == ard_pkg::ERR_UE) return PATH_UE;
     return PATH_SLOW;
+  endfunction
+
+  // The detailed path of a line, for the latency report.
+  static function string detail_of(ecc_ddr5_vec v);
+    int unsigned n_slow;
+    int unsigned n_dirty;
+    string s;
+    if (path_of(v) == PATH_CLEAN) return "clean";
+    n_slow  = int'(v.slow(0)) + int'(v.slow(1));
+    n_dirty = int'(v.syn[0] != '0) + int'(v.syn[1] != '0);
+    if (n_slow == 0) return $sformatf("erasure path in %0d codeword(s)", n_dirty);
+    s = $sformatf("slow path in %0d codeword(s), %0d mark(s)", n_slow, $countones(v.mvalid));
+    if (v.lcls == ard_pkg::ERR_UE) s = {s, ", UE"};
+    return s;
   endfunction
 
   function void check_hold();
@@ -157,6 +177,7 @@ class ecc_ddr5_dec_checker;
     exp_t e;
     int lat;
     int p;
+    string s;
     check_hold();
     hold = 1'b0;
     if (vif.o_valid === 1'b1 && q.size() == 0) fail("o_valid without a line in the decoder");
@@ -178,6 +199,17 @@ class ecc_ddr5_dec_checker;
       if (lat < lat_min[p]) lat_min[p] = lat;
       lat_n[p]++;
       lat_sum[p] += lat;
+      s = detail_of(e.v);
+      if (!dlat_n.exists(s)) begin
+        dlat_n[s]   = 0;
+        dlat_sum[s] = 0;
+        dlat_max[s] = lat;
+        dlat_min[s] = lat;
+      end
+      if (lat > dlat_max[s]) dlat_max[s] = lat;
+      if (lat < dlat_min[s]) dlat_min[s] = lat;
+      dlat_n[s]++;
+      dlat_sum[s] += lat;
     end
   endfunction
 

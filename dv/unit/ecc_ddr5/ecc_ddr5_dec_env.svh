@@ -242,6 +242,11 @@ class ecc_ddr5_dec_env;
                pn[p], chk.lat_min[p], chk.lat_max[p], real'(chk.lat_sum[p]) / real'(chk.lat_n[p]),
                chk.lat_n[p]);
     end
+    foreach (chk.dlat_n[s]) begin
+      $display("decoder: LATENCY DETAIL %s: added cycles min %0d max %0d mean %0.2f over %0d lines",
+               s, chk.dlat_min[s], chk.dlat_max[s], real'(chk.dlat_sum[s]) / real'(chk.dlat_n[s]),
+               chk.dlat_n[s]);
+    end
     for (int p = 0; p < 3; p++) begin
       $display("decoder: THROUGHPUT %s: largest acceptance gap %0d cycles, mean %0.2f", tn[p],
                gap_max[p], gap_avg[p]);

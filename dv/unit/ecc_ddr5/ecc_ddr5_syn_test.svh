@@ -5,8 +5,8 @@
 // folded address), the per-codeword nonzero flags, and no order fault; no other cycle may
 // show o_valid. Then: halves of consecutive lines back to back (a line every two cycles, the
 // subchannel's burst rate), and the capture order faults: a half 1 without a half 0 (line
-// with o_order_err), and a half 0 followed by another half 0 (o_order_err alone, then the line
-// of the second half 0 with its half 1).
+// with o_order_err), and a half 0 followed by another half 0 (o_order_err alone; both are
+// dropped, so the second one's half 1 then leaves alone, with o_order_err).
 class ecc_ddr5_syn_test;
   typedef virtual ecc_ddr5_if vif_t;
   typedef struct {
@@ -168,10 +168,10 @@ class ecc_ddr5_syn_test;
     send(vecs[0], 1, 1'b1, 1'b0);  // a half 1 alone: the line with o_order_err
     idle(2);
     send(vecs[1], 0);
-    send(vecs[2], 0, 1'b0, 1'b1, 1'b1);  // replaces the held half 0: o_order_err alone
-    send(vecs[2], 1);  // the line of the second half 0, no fault
+    send(vecs[2], 0, 1'b0, 1'b1, 1'b1);  // meets the held half 0: o_order_err alone
+    send(vecs[2], 1, 1'b1, 1'b0);  // both halves 0 were dropped: a half 1 alone again
     idle(3);
-    if (n_order != 2) fail($sformatf("%0d of 2 order faults reported", n_order));
+    if (n_order != 3) fail($sformatf("%0d of 3 order faults reported", n_order));
     if (n_checked != vecs.size() + n_burst + 2) begin
       fail($sformatf("%0d of %0d lines checked", n_checked, vecs.size() + n_burst + 2));
     end

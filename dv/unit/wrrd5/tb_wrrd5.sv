@@ -37,6 +37,7 @@ module tb_wrrd5;
     .i_rst_n          (u_if.rst_n),
     .i_dfi            (u_if.dfi),
     .i_ecc            (u_if.ecc),
+    .i_subch          (u_if.subch),
     .i_inject         (u_if.inject),
     .i_op_valid       (u_if.op_valid),
     .i_op_idx         (u_if.op_idx),
@@ -76,6 +77,7 @@ module tb_wrrd5;
     .o_wbuf_ce        (u_if.wbuf_ce),
     .o_wbuf_ue        (u_if.wbuf_ue),
     .o_enc_par_err    (u_if.enc_par_err),
+    .o_subch_err      (u_if.subch_err),
     .o_wr_beats       (u_if.wr_beats)
   );
 
@@ -86,6 +88,8 @@ module tb_wrrd5;
     .i_rst_n           (u_if.rst_n),
     .i_dfi             (u_if.dfi),
     .i_ecc             (u_if.ecc),
+    .i_inject          (u_if.inject),
+    .i_subch           (u_if.subch),
     .i_dev_mark        (u_if.dev_mark),
     .i_col_cmd         (u_if.col_cmd),
     .o_lookup_idx      (u_if.lookup_idx),

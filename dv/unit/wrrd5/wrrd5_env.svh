@@ -490,6 +490,10 @@ class wrrd5_env;
       end
     end
     if (vif.enc_par_err === 1'b1) n_enc_par_err++;
+    if (vif.subch_err !== 1'b0) begin
+      env_fail($sformatf("cycle %0d: o_subch_err %b for a line of this subchannel", cyc,
+                         vif.subch_err));
+    end
     if (vif.wbuf_ce !== 1'b0 || vif.wbuf_ue !== 1'b0) begin
       env_fail($sformatf("cycle %0d: write-buffer SEC-DED event without a fault", cyc));
     end
@@ -566,6 +570,7 @@ class wrrd5_env;
 
   task automatic run(int unsigned rounds);
     vif.rst_n = 1'b0;
+    vif.subch = subch;
     vif.op_valid = 1'b0;
     vif.fwd_valid = 1'b0;
     vif.retire_valid = 1'b0;

@@ -85,5 +85,7 @@ interface wrrd5_if (
   logic                      wbuf_ce;
   logic                      wbuf_ue;
   logic                      enc_par_err;
+  logic                      subch_err;    // a line of the other subchannel (never here)
+  logic                      subch;        // the subchannel index of the pair under test
   logic [3:0]                wr_beats;
 endinterface
