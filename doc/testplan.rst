@@ -707,11 +707,18 @@ command phases, decoded-line backpressure, write-buffer faults and diagnostic in
   the selected codeword) and the rank's chip select; no other phase carries an enable or a chip
   select; ``o_wr_beats`` each cycle; ``o_enc_par_err`` and ``o_poison_set`` (index) in write
   order for stored poison, byte-parity, address-parity and address-mismatch faults of the
-  write-buffer line.
+  write-buffer line; a write-buffer line of the other subchannel (its address parity intact;
+  one in round 2 at least) leaves no enable, chip select or data on any phase and pulses
+  ``o_subch_err`` in write order.
 * Read faults (on a share of the reads): one pin in half 0, half 1 or both; one x4 device
   (random or all four symbols wrong) in one or both halves; two devices in one half; the line of
   another address; swapped halves; a dropped ``dfi_rddata_valid`` on one of the 8 phases; an
-  extra valid on the phase before the burst.
+  extra valid on the phase before the burst; the read capture's injection of a capture order
+  fault (INJ_CTRL kind 9; in round 2 and in a share of the other rounds, mostly pointed at the
+  bench's subchannel, otherwise at the other one, where it must hit nothing): the injected read
+  leaves marked, like a dropped valid, and ``o_rd_valid_err`` pulses in the cycle its line
+  leaves the capture. The bench fails when a run injects no capture order fault or no line of
+  the other subchannel.
 * Capture: the line leaves the capture stage exactly in the cycle after its last data phase
   (every cycle checked); ``o_rd_valid_err`` exactly in the cycle after each cycle with a dropped
   or extra valid; ``o_rd_beats`` each cycle.
@@ -1400,6 +1407,13 @@ test               what it checks; pass criteria (besides no scoreboard, storage
                    subchannels over a window of at least 20,000 cycles opened 2,000 cycles
                    after the first data phase; line ``PERF seq_read_util_ddr5``; target
                    >= 90 % (architecture page, server-ddr5 targets)
+``ddr5_rd_order``  capture order fault of the DDR5 read capture, planted by the diagnostic
+                   injection (INJ_CTRL kind 9, ``device`` = subchannel), on both
+                   subchannels: once, the read is retried (2 device reads, none on the other
+                   subchannel) and answered OKAY with correct data, FAULT_SRC_STATUS holds
+                   rd_valid only and o_fault_ue is set; the other subchannel selected: no
+                   effect; every read: SLVERR after 1 + ``retry_max`` device reads, rd_valid
+                   only, then OKAY with the injection off
 =================  ==========================================================================
 
 CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) as well
