@@ -111,7 +111,11 @@ itself has left in cycle c, before the write-buffer read (R >= c): the devices r
 without its data burst. What a DDR5 device stores then is not defined by the DFI; the device
 model stores nothing and reports a ``WRDATA`` violation (doc/units/ddr5_model.rst), so no
 top-level test plants this fault (no legal traffic and no diagnostic injection produces it);
-``unit.dpath5`` does, through its write-buffer model.
+``unit.dpath5`` does, through its write-buffer model. The write was answered when it was
+posted (B is posted, architecture page, "Request flow and ordering"), so the loss is reported
+by the fault source only: the error log keeps no record of the line's address, and the line's
+own location (in the other subchannel) keeps its older data, which a later read returns as a
+valid codeword.
 
 Poison is applied in the placement stage as the check-symbol difference of the complemented
 address (the code is linear), not through the encoder's ``i_poison``: a parity or address

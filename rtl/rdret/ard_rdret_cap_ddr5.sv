@@ -356,7 +356,10 @@ module ard_rdret_cap_ddr5
   logic [CW_W-1:0] h0_data_r;
   logic            h0_verr_r;
   tag_info_t       h0_info_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // (a lost line leaves marked whatever its injection mark)
   tag_info_t       lost_info_r;
+  // verilator lint_on UNUSEDSIGNAL
   logic [CW_W-1:0] h1_data_r;
   tag_info_t       line_info_r;
   logic            line_verr_r;

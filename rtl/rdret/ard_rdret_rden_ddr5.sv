@@ -6,7 +6,9 @@
 // cycles. Bursts of consecutive reads (8 phases apart) abut without a gap.
 // Latency: the enable window is formed in cycle c and delayed by trddata_en phases (up to 63;
 // larger values saturate); the outputs are registered, so they line up with the DFI command
-// output register of the DFI command stage.
+// output register of the DFI command stage. The delay line holds each window for 16 cycles: a
+// change of trddata_en less than 16 cycles after a RD replays or drops that RD's window (the
+// setting is static during traffic).
 // Handshakes: none.
 module ard_rdret_rden_ddr5
   import ard_pkg::*;

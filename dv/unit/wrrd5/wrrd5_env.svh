@@ -584,6 +584,10 @@ class wrrd5_env;
     for (int i = 0; i < rounds; i++) begin
       longint start;
       if (i > 0) begin
+        // The read data enable's delay line (ard_rdret_rden_ddr5) holds each RD's enable window
+        // for 16 cycles: trddata_en may change only 16 cycles after the last RD (a change inside
+        // that time would replay or drop the window; the setting is static during traffic).
+        while (4 * cyc < last_rd_p + 4 * (RDEN_HISTORY + 1)) tick();
         rnd = new(i);
         cfg_due = 1'b1;
         repeat (3) tick();

@@ -45,6 +45,7 @@ package wrrd5_tb_pkg;
   localparam int unsigned WBUF_DEPTH = 32;  // write-buffer rows of CFG_SERVER_DDR5_CTRL
   localparam int unsigned RQ_DEPTH = 32;  // read-queue entries
   localparam int NUM_FAULTS = 8;  // read fault kinds (wrrd5_rd)
+  localparam int unsigned RDEN_HISTORY = 16;  // cycles of ard_rdret_rden_ddr5's delay line
 
   // The fold layout of half 0 of a controller line address, as the model takes it.
   function automatic int fold0(line_addr_t a);
