@@ -263,7 +263,9 @@ unit                       cells   registers  worst setup   worst hold  worst pa
                                                                         the encoder register)
 =========================  ======  =========  ============  ==========  ===========================
 
-``ard_rdret_dec_ddr5`` (with the holding FIFO and the two decoders) has not been synthesized.
+``ard_rdret_dec_ddr5`` (with the holding FIFO and the decoder) has not been synthesized. The
+capture stage's figures above are of the tree before the capture order handling and the
+injection kind (a few flops and a 16-bit counter more).
 
 Verification
 ============
@@ -272,32 +274,41 @@ Unit bench ``dv/unit/dpath5`` (doc/testplan.rst, "Unit test dv/unit/dpath5"): a 
 random lines through a write-buffer model, ``ard_wrpath_wdata_ddr5``, a DFI data model and
 ``ard_rdret_dec_ddr5``, with the expected bursts and decoded lines from the C++ model's DDR5
 codec (``dpath5_model.cpp``), never from the RTL. Run with ``python3 dv/run_tests.py --build
-build --jobs 2 --build-jobs 2 --only unit.dpath5`` on tree ``d0e8390``: seeds 1, 2 and 3 pass
-(12 rounds each):
+build --jobs 2 --build-jobs 2 --tier full --only unit.dpath5`` on the tree of commit
+``dd14e92`` (one decoder per subchannel, the subchannel check, the capture order handling):
+seeds 1, 2 and 3 pass (12 rounds each, 0 errors):
 
 ======  =======  ===================  ===================  ==============================
 seed    cycles   writes (back to      reads (back to       decoded classes: clean, CE,
                  back), all bursts    back), all lines     ADDR, POISON, UE
                  checked on the DFI   checked
 ======  =======  ===================  ===================  ==============================
-1       2,324    484 (358)            657 (396)            437, 79, 83, 6, 52
-2       2,507    509 (299)            689 (437)            388, 59, 180, 25, 37
-3       2,695    599 (375)            672 (381)            505, 58, 41, 28, 40
+1       3,090    513 (335)            645 (330)            377, 44, 129, 10, 85
+2       2,529    494 (310)            664 (386)            453, 88, 45, 22, 56
+3       2,523    479 (288)            564 (323)            404, 63, 44, 14, 39
 ======  =======  ===================  ===================  ==============================
 
-Per seed: 10, 23 and 22 write-buffer faults (parity, address parity, address mismatch), 2, 5
-and 5 injected writes, 31, 26 and 20 lines with a dropped valid (each marked), 68, 74 and 67
-lines whose codewords differ in class; 71, 92 and 147 clean lines were checked to leave in the
-cycle after their last data phase (rounds without backpressure, nothing queued ahead), and
-every line left the capture stage in that cycle. A planted fault in a copy of the capture stage
-(the completing half's phases no longer checked against ``dfi_rddata_valid``) fails seed 1 with
-5 lines whose dropped valid was not marked.
+Per seed: 30, 15 and 28 write-buffer faults (parity, address parity, address mismatch, other
+subchannel), of which 12, 6 and 8 lines of the other subchannel (none written: no enable on
+their phases, one ``o_subch_err`` each, in order; 501, 488 and 471 bursts written); 1, 4 and 1
+injected writes; 1, 1 and 2 injected capture order faults (each line marked, its
+``o_rd_valid_err`` in the cycle the line left the capture); 29, 27 and 18 marked lines
+(dropped valids and capture order faults); 75, 79 and 51 lines whose codewords differ in class;
+62, 9 and 151 clean lines were checked to leave in the cycle after their last data phase
+(rounds without backpressure, nothing queued ahead), and every line left the capture stage in
+that cycle. No planted fault was run against this version of the bench; on the earlier tree a
+planted fault in a copy of the capture stage (the completing half's phases no longer checked
+against ``dfi_rddata_valid``) failed seed 1 with 5 lines whose dropped valid was not marked.
 
 Not run or not covered: reset under traffic and a
 settings change with traffic in flight are not tested (the settings are static during traffic);
 ``addr_match`` of the injection is exercised only with the address of one of the round's writes
 and ``skip`` 0; the decoded lines' ``o_mark_used`` is not compared (the model gives no marks
-used); no formal proof covers these stages.
+used); no formal proof covers these stages; the half 0 that meets a held one (the syndrome
+unit's second kind of capture order fault, with the lost line it makes the capture emit) is
+reached only in ``unit.ecc_ddr5`` (the syndrome unit alone), since neither the capture nor the
+injection produces it; the subchannel check is not reached at the top level (see "Write
+data"). The time-shared decoder's cells and slack were not measured (doc/units/ecc.rst).
 
 Not built
 =========

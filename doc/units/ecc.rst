@@ -535,8 +535,9 @@ galois returns exactly the injected pattern. The C++ model's ``Ddr5Codec`` (two 
 model's own codec, the fold, the class order and the subchannel mapping) is checked against the
 same file at the start of the unit test. The unit test ``dv/unit/ecc_ddr5`` runs the three cells
 side by side; run with ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier
-full --only unit.ecc_ddr5`` (seeds 1, 5, 29) on the tree of commit ``84b8b96`` (one decoder per
-subchannel): every seed fails with 3 errors, the decoder's latency and throughput figures
+full --only unit.ecc_ddr5`` (seeds 1, 5, 29) on the trees of commits ``84b8b96`` and
+``d4fa14b`` (one decoder per subchannel; the same RTL, the second with the bench's detailed
+latency lines), the same figures on both: every seed fails with 3 errors, the decoder's latency and throughput figures
 below (listed in dv/tests/known_issues.txt); every other check passes: the model's self-check
 443 records, 0 failing; per seed 416 encoder codewords, 405 syndrome lines (three capture
 order faults seen: a lone half 1, a half 0 meeting a held one, the half 1 after it) and 541
