@@ -300,6 +300,16 @@ that cycle. No planted fault was run against this version of the bench; on the e
 planted fault in a copy of the capture stage (the completing half's phases no longer checked
 against ``dfi_rddata_valid``) failed seed 1 with 5 lines whose dropped valid was not marked.
 
+Top level: ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
+top.server_ddr5`` on the tree of commit ``d4fa14b``: 20 of 21 runs pass (smoke, ddr5_rand_mix,
+decerr, backpressure, reset, ddr5_dev_fault, ddr5_addr_half, ddr5_swap with their seeds,
+regs_ddr5, ddr5_rd_order seeds 1 and 2); ``ddr5_perf_seq.s1`` fails as listed in
+dv/tests/known_issues.txt (53.79 %, the same figure as before this change). ``ddr5_rd_order``
+(doc/testplan.rst, server-ddr5) plants the capture order fault with INJ_CTRL kind 9 on each
+subchannel: once, 2 device reads and OKAY with the line's data; the other subchannel
+selected, 1 device read and no fault source; every read, 3 device reads (1 + ``retry_max``)
+and SLVERR; FAULT_SRC_STATUS rd_valid only and o_fault_ue where the injection hit.
+
 Not run or not covered: reset under traffic and a
 settings change with traffic in flight are not tested (the settings are static during traffic);
 ``addr_match`` of the injection is exercised only with the address of one of the round's writes
