@@ -253,6 +253,20 @@ entry at every retire, at DDR4 and DDR5 alike; its retry output and count stayed
 bench now applies a round's settings at the drive point of the cycle after the drain and fails
 if a report is valid when they change.
 
+With one decoder per subchannel (doc/units/ecc.rst), the capture order handling and the
+subchannel check: ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full
+--only unit.wrrd5`` on the tree of commit ``40f6666``: seeds 1, 2 and 3 pass (363, 399 and 399
+write bursts, 574, 607 and 613 decoded lines, 157, 184 and 205 forwarded lines; 22, 32 and 31
+reads with a command address-parity fault, each retried and, where the fault was kept, answered
+SLVERR as the model of this page predicts; ``o_subch_err`` never set). Seed 1 had failed on the
+tree of commit ``84b8b96`` with 8 errors: a read data enable window with no RD, at the start of
+a round whose ``trddata_en`` (61) differed from the previous round's (29). The cause was the
+bench: it changed the setting about 14 cycles after the round's last RD, while
+``ard_rdret_rden_ddr5``'s delay line (16 cycles) still held that RD's window, which the new
+delay tap played again (the decoder's later hand-offs had moved the end of the round). The
+setting is static during traffic; the module's header now states the 16 cycles, and the bench
+waits 16 cycles after the last RD before changing settings.
+
 Read data enable: at DDR4 ``ard_dfi_cmd`` drives ``dfi_rddata_en`` and ``dfi_rddata_cs_n``. At
 DDR5 ``ard_rdret_rden_ddr5`` drives them for a subchannel: for every RD/RDA of the final column
 command stream (the command the DFI command stage sends, after the command integrity monitor) the
