@@ -47,8 +47,14 @@ class ard_test_ddr5_rd_order extends ard_test_ddr5_base;
     if (v != src) fail($sformatf("%s: FAULT_SRC_STATUS %08h, expected %08h", what, v, src));
     wait_cycles(8);
     if ({env.ctrl.fault_ce, env.ctrl.fault_ue, env.ctrl.fault_fatal} !== {1'b0, ue, 1'b0}) begin
-      fail($sformatf("%s: fault outputs ce/ue/fatal %b%b%b, expected 0%b0", what,
-                     env.ctrl.fault_ce, env.ctrl.fault_ue, env.ctrl.fault_fatal, ue));
+      fail($sformatf(
+           "%s: fault outputs ce/ue/fatal %b%b%b, expected 0%b0",
+           what,
+           env.ctrl.fault_ce,
+           env.ctrl.fault_ue,
+           env.ctrl.fault_fatal,
+           ue
+           ));
     end
     wr_reg(A_FAULT_SRC_STATUS, 32'hffff_ffff);
     wr_reg(A_FAULT_STATUS, 32'h7);
@@ -106,12 +112,19 @@ class ard_test_ddr5_rd_order extends ard_test_ddr5_base;
     end
     if (persistent) begin
       if (d_err != BEATS_PER_LINE || d_ok != 0) begin
-        fail($sformatf("%s: line %08h answered %0d SLVERR, %0d OKAY beats (expected SLVERR)",
-                       what, la, d_err, d_ok));
+        fail($sformatf(
+             "%s: line %08h answered %0d SLVERR, %0d OKAY beats (expected SLVERR)",
+             what,
+             la,
+             d_err,
+             d_ok
+             ));
       end
     end else if (d_ok != BEATS_PER_LINE || d_err != 0) begin
-      fail($sformatf("%s: line %08h answered %0d OKAY, %0d SLVERR beats (expected OKAY)", what,
-                     la, d_ok, d_err));
+      fail(
+          $sformatf(
+          "%s: line %08h answered %0d OKAY, %0d SLVERR beats (expected OKAY)", what, la, d_ok, d_err
+          ));
     end
     expect_faults(hit ? (32'd1 << SRC_RD_VALID) : 32'd0, hit, what);
     if (persistent) begin

@@ -117,7 +117,7 @@ class dpath5_gen;
     if (rnd.inj_kind == INJ_RD_ORDER) begin
       rnd.inj_dev = ((rnd.idx == 2) || ($urandom_range(99) < 75)) ? int'(subch) : int'(!subch);
     end
-    inj_addr = wr_q[$urandom_range(wr_q.size() - 1)].addr;
+    inj_addr = wr_q[$urandom_range(wr_q.size()-1)].addr;
     if (rnd.inj_addr_match) rnd.inj_skip = 0;
     inj_elig_cnt = 0;
     inj_done = 1'b0;
@@ -280,8 +280,7 @@ class dpath5_gen;
     rd_free  = r.a + BURST_PHASES;
     r.burst  = dfi.mem[r.addr];
     apply_fault(r, cyc);
-    if (rnd.inj_en && rnd.inj_kind == INJ_RD_ORDER && rnd.inj_dev == int'(subch) && !inj_done)
-        begin
+    if (rnd.inj_en && rnd.inj_kind == INJ_RD_ORDER && rnd.inj_dev == int'(subch) && !inj_done) begin
       if (inj_elig_cnt == rnd.inj_skip) begin
         r.order_inj = 1'b1;
         inj_done = 1'b1;

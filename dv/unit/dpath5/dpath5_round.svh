@@ -71,7 +71,7 @@ class dpath5_round;
       inj_en = 1'b1;
       r      = 3;
     end
-    inj_kind     = (r == 0) ? INJ_PIN : ((r == 1) ? INJ_DEVICE : INJ_ADDR);
+    inj_kind = (r == 0) ? INJ_PIN : ((r == 1) ? INJ_DEVICE : INJ_ADDR);
     if (r == 3) inj_kind = INJ_RD_ORDER;
     inj_pin      = $urandom_range(39);
     // INJ_RD_ORDER: `device` selects the subchannel (the other one's setting hits nothing).

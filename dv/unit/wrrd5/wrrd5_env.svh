@@ -491,8 +491,8 @@ class wrrd5_env;
     end
     if (vif.enc_par_err === 1'b1) n_enc_par_err++;
     if (vif.subch_err !== 1'b0) begin
-      env_fail($sformatf("cycle %0d: o_subch_err %b for a line of this subchannel", cyc,
-                         vif.subch_err));
+      env_fail($sformatf(
+               "cycle %0d: o_subch_err %b for a line of this subchannel", cyc, vif.subch_err));
     end
     if (vif.wbuf_ce !== 1'b0 || vif.wbuf_ue !== 1'b0) begin
       env_fail($sformatf("cycle %0d: write-buffer SEC-DED event without a fault", cyc));
