@@ -197,14 +197,14 @@ Decoder hookup (``ard_rdret_dec_ddr5``)
 The captured line, with its syndromes forced to zero when ECC is off (``i_ecc_en``) or the line
 is marked (it then passes the decoder as clean and its data is not to be used, as in the DDR4
 read return path), goes through ``ard_rdret_hold`` (``RD_RET_CREDITS`` lines, a bypass when
-empty) into ``ard_ecc_dec_ddr5`` (one decoder taking the two codewords in turn; marks
-``i_dev_mark`` sampled once per line when it enters). Output:
+empty) into ``ard_ecc_dec_ddr5`` (two decoders, one per codeword; marks ``i_dev_mark``
+sampled once per line when it enters). Output:
 valid/ready, the corrected line, the line's class (the worse of its two codewords), the worse
 half and each codeword's class, received address, corrected positions and their number, device
 and marks used, the syndromes, the mark ``o_verr`` and the tag; ``o_credit_return`` once per line
 taken. A clean line with nothing queued ahead leaves in X+1 (no added cycle); a line with
-nonzero syndromes 7 (erasures only) to 12 (both codewords on the slow path, no mark) cycles
-later (doc/units/ecc.rst, "Latency and throughput" of the DDR5 codeword).
+nonzero syndromes 6 (erasures only) to 8 (slow path) cycles later (doc/units/ecc.rst,
+"Latency and throughput" of the DDR5 codeword).
 
 Credits: the scheduler issues a read only with one of the ``RD_RET_CREDITS`` read-return credits
 of the DDR4 read path, returned here; they cover the tag FIFO, the capture stage, the holding
@@ -275,7 +275,8 @@ random lines through a write-buffer model, ``ard_wrpath_wdata_ddr5``, a DFI data
 ``ard_rdret_dec_ddr5``, with the expected bursts and decoded lines from the C++ model's DDR5
 codec (``dpath5_model.cpp``), never from the RTL. Run with ``python3 dv/run_tests.py --build
 build --jobs 2 --build-jobs 2 --tier full --only unit.dpath5`` on the tree of commit
-``dd14e92`` (one decoder per subchannel, the subchannel check, the capture order handling):
+``dd14e92`` (the subchannel check, the capture order handling; with the time-shared decoder
+that was not kept, doc/units/ecc.rst):
 seeds 1, 2 and 3 pass (12 rounds each, 0 errors):
 
 ======  =======  ===================  ===================  ==============================
@@ -301,7 +302,7 @@ planted fault in a copy of the capture stage (the completing half's phases no lo
 against ``dfi_rddata_valid``) failed seed 1 with 5 lines whose dropped valid was not marked.
 
 Top level: ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
-top.server_ddr5`` on the tree of commit ``d4fa14b``: 20 of 21 runs pass (smoke, ddr5_rand_mix,
+top.server_ddr5`` on the tree of commit ``d4fa14b`` (with the time-shared decoder): 20 of 21 runs pass (smoke, ddr5_rand_mix,
 decerr, backpressure, reset, ddr5_dev_fault, ddr5_addr_half, ddr5_swap with their seeds,
 regs_ddr5, ddr5_rd_order seeds 1 and 2); ``ddr5_perf_seq.s1`` fails as listed in
 dv/tests/known_issues.txt (53.79 %, the same figure as before this change). ``ddr5_rd_order``
@@ -318,7 +319,7 @@ used); no formal proof covers these stages; the half 0 that meets a held one (th
 unit's second kind of capture order fault, with the lost line it makes the capture emit) is
 reached only in ``unit.ecc_ddr5`` (the syndrome unit alone), since neither the capture nor the
 injection produces it; the subchannel check is not reached at the top level (see "Write
-data"). The time-shared decoder's cells and slack were not measured (doc/units/ecc.rst).
+data").
 
 Not built
 =========

@@ -432,30 +432,19 @@ module                   role
                          its half-1 cycle; ``o_order_err`` for a half 1 without a held half 0
                          (with the line) or a half 0 meeting a held one (alone; both halves
                          0 are dropped, so neither is paired with the wrong half 1)
-``ard_ecc_dec_ddr5``     one ``ard_ecc_dec`` (32-pin x4 shape) taking the two codewords of a
-                         line in turn (codeword 0 in the line's acceptance cycle, codeword 1
-                         from a register in the next cycle that the decoder takes it); a
-                         pairing register for codeword 0's result; the line leaves with
-                         codeword 1's; a clean line that finds the unit empty bypasses it;
-                         line class the worse of the two; per-codeword report fields; the
-                         marks sampled once per line
+``ard_ecc_dec_ddr5``     two ``ard_ecc_dec`` (32-pin x4 shape), one per codeword, accepting
+                         and delivering the same lines together; line class the worse of the
+                         two; per-codeword report fields; the marks sampled once per line
 =======================  ====================================================================
 
-Decision: one decoder per subchannel, time-shared over the two codewords, rather than one per
-codeword. The two codewords of a BL16 line arrive one per controller cycle, so one codeword
-per cycle through the decoder is the subchannel's line rate on the clean and the erasure paths
-(one marked device); two full decoders per subchannel (four at server-ddr5) cost their area
-for the slow path only. The price is on the slow path: the second codeword waits for the
-first (the key-equation stage takes a codeword every 4 cycles without a mark, every 2 with
-one), so a line with both codewords on the slow path adds up to 12 cycles, beyond the
-architecture's slow path figure (at most 8 added cycles, a new line at least every 4 cycles),
-and a line with one codeword on the slow path adds 9 without a mark (see the table below). A
-failed device that is not yet marked corrupts both codewords of every line it touches; such
-lines take the slow path one codeword after the other until the error log marks the device,
-after which they take the erasure path at the line rate. Lines behind a slow-path line wait
-in order; since the decoder drains one codeword per cycle, the line rate, a backlog behind a
-slow-path line drains only in the gaps of the read stream. The encoder and the syndrome unit
-are time-shared too: they have no slow path.
+Decision: two decoders rather than one time-shared over two cycles. A clean line would fit a
+time-shared decoder (one codeword per cycle is the burst rate), but a failed device corrupts
+both codewords of every line it touches: time-shared, such lines would take the slow path one
+codeword after the other, a line every 8 cycles and up to 12 added cycles, outside the
+architecture's slow path (at most 8 added cycles, a new line at least every 4 cycles). With
+two decoders both codewords are decoded in parallel and the line meets both figures. The
+encoder and the syndrome unit are time-shared: they have no slow path, and one codeword per
+cycle is the subchannel's rate (a BL16 burst fills two controller cycles).
 
 Interfaces
 ----------
@@ -471,58 +460,30 @@ Interfaces
   ``i_mark``, ``i_tag``; ``o_valid``/``i_ready``, ``o_data`` (both halves corrected for CE),
   ``o_class`` (the worse), ``o_worse_half``, and per codeword ``o_cw_class``, ``o_addr_rx``
   (the reconstructed folded address, bit 31 the half index seen), ``o_err_pos``,
-  ``o_err_num``, ``o_err_dev``, ``o_mark_used``, ``o_syndrome``; ``o_tag``. A line is
-  accepted whole: ``o_ready`` is high when no codeword 1 waits and the decoder can take a
-  codeword (registered state only); codeword 0 enters the decoder in the acceptance cycle and
-  codeword 1, held in a register with the line's marks, tag and expected address, in the next
-  cycle that the decoder takes it, so a line that enters the decoder keeps ``o_ready`` low in
-  the next cycle (the read capture delivers one line per two cycles). Each codeword carries the line's tag, its
-  half index and a sequence bit that toggles per line; a codeword 0 result waits in the
-  pairing register, and codeword 1's result leaves with it (asserted: same sequence bit, and a
-  result's half index always matches the pairing register's state). A clean line (both
-  syndromes zero) that finds the unit empty (no codeword 1 waiting, pairing register empty, no
-  codeword in the decoder) is offered at the output in its arrival cycle; taken, it never
-  enters the decoder; not taken, its codeword 0 goes into the pairing register as a clean
-  result and codeword 1 through the decoder, so the offered line stays stable. The output
-  multiplexer is selected by registered state (unit empty), and ``o_valid`` does not depend on
-  ``i_ready``.
+  ``o_err_num``, ``o_err_dev``, ``o_mark_used``, ``o_syndrome``; ``o_tag``. ``o_ready`` is
+  the AND of the two decoders' (registered state only); both take a line only together, and
+  the line leaves when both offer it; ``o_valid`` does not depend on ``i_ready``. Codeword 0
+  carries the tag and both a sequence bit that toggles per line (asserted equal at the
+  output). The two line FIFOs push and pop together (a bypass happens only when both decoders
+  are empty and both codewords are clean, otherwise both push), so they hold the same lines.
 
 Latency and throughput
 ----------------------
 
-Added cycles of ``ard_ecc_dec_ddr5`` for one line into an empty unit with ``i_ready`` high, from
-its acceptance to its output transfer, as ``unit.ecc_ddr5`` measures them (every seed, see the
-next section); the figures in brackets follow from the decoder's stages and were not reached by
-the bench's vectors:
+================================  ==============================  ===========================
+line                              added cycles (decoder)          throughput
+================================  ==============================  ===========================
+both codewords clean              0 (bypass in both)              one line per cycle
+erasures only in one or both      6                               one line per cycle
+slow path in one or both          7 (one mark) or 8               a line every 2 or 4 cycles
+================================  ==============================  ===========================
 
-====================================  ==============  =========================================
-line                                  added cycles    throughput
-====================================  ==============  =========================================
-both codewords clean, unit empty      0 (bypass)      a line per cycle while taken
-erasures only (both codewords)        7               one codeword per cycle: a line every 2
-                                                      cycles
-erasures only in one codeword         (7)             as above
-slow path in one codeword             9 (no mark),    the slow codeword takes the key-equation
-                                      8 (one mark)    stage for 4 (no mark) or 2 cycles
-slow path in both codewords           12 (no mark),   a line every 8 cycles (no mark) or 4
-                                      (9, one mark)   cycles (one mark)
-====================================  ==============  =========================================
-
-Codeword 0 enters the decoder in the line's acceptance cycle and codeword 1 one cycle later;
-a codeword 1 that finds codeword 0 done still leaves the decoder's line FIFO one cycle after it,
-so every decoded line adds one cycle to its slower codeword's ``ard_ecc_dec`` latency (6
-erasures only, 7 slow path with one mark, 8 without), and a second slow-path codeword waits for
-the key-equation stage. Lines behind a decoding line wait in order, in the decoder's line FIFO
-(8 codewords) and then in the read return path's holding FIFO. The syndromes of a line are
-registered at the end of the cycle of its half 1 (the cycle its last data arrives), as a DDR4
-line's at the end of its capture cycle, so a clean line adds no cycle to the read path.
-
-Targets: the clean-line figure (0) meets the architecture's decode tiers; the erasure path's
-7 cycles meet its latency (at most 8) but not its throughput as the bench reads it (one line per
-cycle; a DDR5 line arrives every 2 cycles, so the unit keeps the line rate); the slow path
-misses both figures (at most 8 added cycles, a new line at least every 4 cycles) when a
-codeword without a mark, or both codewords, take it. ``unit.ecc_ddr5`` checks these figures
-and fails on them (dv/tests/known_issues.txt).
+A line whose codewords take different paths leaves with the slower; lines behind it wait in
+the line FIFOs as in DDR4. The syndromes of a line are registered at the end of the cycle of
+its half 1 (the cycle its last data arrives), as a DDR4 line's at the end of its capture
+cycle, so a clean line adds no cycle to the read path. The read return path delivers one line
+per two cycles per subchannel, so the decoder's one line per cycle leaves margin to drain the
+line FIFOs after a slow-path line.
 
 Verification of the DDR5 codeword
 ---------------------------------
@@ -534,49 +495,68 @@ decoder with erasures and classified by the policy, with the assertion that insi
 galois returns exactly the injected pattern. The C++ model's ``Ddr5Codec`` (two halves of the
 model's own codec, the fold, the class order and the subchannel mapping) is checked against the
 same file at the start of the unit test. The unit test ``dv/unit/ecc_ddr5`` runs the three cells
-side by side; run with ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier
-full --only unit.ecc_ddr5`` (seeds 1, 5, 29) on the trees of commits ``84b8b96`` and
-``d4fa14b`` (one decoder per subchannel; the same RTL, the second with the bench's detailed
-latency lines), the same figures on both: every seed fails with 3 errors, the decoder's latency and throughput figures
-below (listed in dv/tests/known_issues.txt); every other check passes: the model's self-check
-443 records, 0 failing; per seed 416 encoder codewords, 405 syndrome lines (three capture
-order faults seen: a lone half 1, a half 0 meeting a held one, the half 1 after it) and 541
-decoder lines checked (data, classes, worse half, per-codeword report fields, in order, held
-under backpressure), 0 miscorrections beyond the policy. Figures (the same in all three seeds
-unless given per seed; the bench's limit in brackets):
+side by side; run with ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --only
+unit.ecc_ddr5`` (seeds 1, 5, 29), tree of commit ``c43fa30``: all pass, 0 errors; the model's
+self-check 443 records, 0 failing; per seed 416 encoder codewords, 405 syndrome lines (two
+capture order faults seen) and 541 decoder lines checked. Figures (the same in all three seeds
+unless given per seed):
 
 =========================================================  ===================================
 measure                                                    result
 =========================================================  ===================================
 encoder, halves back to back                               208 codewords in 209 cycles
 syndrome unit, halves back to back                         64 lines in 129 cycles
-decoder added cycles, clean line                           0 (0)
-decoder added cycles, erasure path (both codewords)        7 (at most 8)
-decoder added cycles, slow path in one codeword, no mark   9 (at most 8: missed)
-decoder added cycles, slow path in one codeword, one mark  8
-decoder added cycles, slow path in both codewords, no      12 (at most 8: missed)
-mark (corrected and UE)
-decoder acceptance, clean lines back to back               one per cycle (one per cycle)
-decoder acceptance, erasure-path lines back to back        one per 2 cycles (one per cycle:
-                                                           missed)
-decoder acceptance, slow-path lines                        largest gap 8, mean 6.60 / 6.60 /
-                                                           6.30 (at most 4: missed)
-lines in flight                                            at most 5
-miscorrections in lines beyond the capacity                0 (both codewords of 58 checks)
+decoder added cycles, clean line                           0
+decoder added cycles, erasure path                         6
+decoder added cycles, slow path corrected                  7 to 8 (mean 7.88 / 7.82 / 7.91)
+decoder added cycles, slow path UE                         8
+decoder acceptance, clean and erasure-path lines           one per cycle
+decoder acceptance, slow-path lines                        largest gap 4 (mean 3.26 / 3.38 /
+                                                           3.26)
+lines in flight                                            at most 8
+miscorrections in lines beyond the capacity                0 (both codewords of 62 or 64 checks)
 =========================================================  ===================================
 
-The figures ``unit.dpath5`` measures through the whole read path (clean lines leave the
-capture and the decoder in the cycle after their last data phase) are in
-doc/units/dpath_ddr5.rst, "Verification".
-
 No planted fault is in the project's mutant table for these cells. Three one-line faults were
-applied to copies of the tree before this decoder was time-shared (two decoders, one per
-codeword) and run against ``unit.ecc_ddr5.s1``: the line class by the enum's numeric order
-instead of the severity order, the syndrome unit folding half index 0 into both halves, and the
-second decoder expecting half index 0. All three failed the test: the first on the lines whose
-codewords are POISON and ADDR (line class and worse half), the second on the syndromes of every
-half 1, the third on the reconstructed address of codeword 1 (on every line, clean ones
-included) and on swapped halves. They were not repeated on the time-shared decoder.
+applied to copies of the tree and run against ``unit.ecc_ddr5.s1`` (results in the next
+paragraph): the line class by the enum's numeric order instead of the severity order, the
+syndrome unit folding half index 0 into both halves, and the second decoder expecting half
+index 0. All three fail the test: the first on the lines whose codewords are POISON and ADDR
+(line class and worse half), the second on the syndromes of every half 1, the third on the
+reconstructed address of codeword 1 (on every line, clean ones included) and on swapped halves.
+
+Time-shared decoder: built, measured, not kept
+----------------------------------------------
+
+One ``ard_ecc_dec`` per subchannel taking the two codewords of a line in turn (codeword 0 in
+the line's acceptance cycle, codeword 1 from a register in the next free cycle, a pairing
+register for codeword 0's result, the line leaving with codeword 1's) was built to halve the
+decoder area (commits ``84b8b96`` to ``d4fa14b`` of its branch) and measured with
+``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
+unit.ecc_ddr5`` (seeds 1, 5, 29). Every data, class and report check passed (541 decoder lines
+a seed, no miscorrection), but the unit test failed in every seed on three of the
+architecture's decode figures that it checks:
+
+=========================================================  ===================================
+measure                                                    time-shared decoder (limit)
+=========================================================  ===================================
+added cycles, clean line                                   0 (0)
+added cycles, erasure path (both codewords)                7 (at most 8)
+added cycles, slow path in one codeword, no mark           9 (at most 8: missed)
+added cycles, slow path in one codeword, one mark          8
+added cycles, slow path in both codewords, no mark         12 (at most 8: missed)
+acceptance, erasure-path lines back to back                one per 2 cycles (one per cycle:
+                                                           missed)
+acceptance, slow-path lines                                largest gap 8 (at most 4: missed)
+=========================================================  ===================================
+
+The second codeword waits for the first on the slow path (the key-equation stage takes a
+codeword every 4 cycles without a mark), and a failed device that is not yet marked puts both
+codewords of every line it touches on the slow path. The figures are the architecture's, and
+the unit test passed with the two decoders, so the two decoders per subchannel stay; the area
+(152,359 cells per pair before placement, below) stays a listed weakness. A decoder that meets
+the figures with less area needs a second slow path only (the syndrome, erasure and
+correction stages shared), which was not built.
 
 Synthesis of the DDR5 codeword cells
 ------------------------------------
@@ -595,17 +575,9 @@ ard_ecc_enc_ddr5      4,825     66         +1494.1 ps   +99.0 ps    input to che
 ard_ecc_syn_ddr5      5,251     133        +1305.1 ps   +100.0 ps   input to o_nonzero,
                                                                     14 levels
 ard_ecc_dec_ddr5      152,359   10,004     +1216.1 ps   +99.1 ps    Chien roots to the line
-(two decoders, before                                               FIFO, 25 levels
-the time-shared one)
+                                                                    FIFO, 25 levels
 ====================  ========  =========  ===========  ==========  =====================
 
-The time-shared decoder (one ``ard_ecc_dec`` per subchannel) has not been synthesized in this
-tree; its cells and slack come from ``syn/run_unit.sh ard_ecc_dec_ddr5 server_ddr5`` (the flow
-described above), which was not run. By its structure (an estimate, not a measurement) it
-holds one 44-position decoder, about half of the pair above, plus about 800 flops (codeword
-1's register: data, syndromes, address, marks and tag; the pairing register: codeword 0's
-result).
-
 The decoder's input-to-output path (the bypass of a clean line: syndromes to ``o_valid``) has
-+1227.3 ps (the pair above). Two decoders of the 44-position code are about 1.4 times the
-single 76-position decoder of server-rdimm (106,132 cells, above).
++1227.3 ps. Two decoders of the 44-position code are about 1.4 times the single 76-position
+decoder of server-rdimm (106,132 cells, above).

@@ -174,7 +174,7 @@ end is ``ard_rdret_ddr5``:
 * ``ard_rdret_dec_ddr5`` (doc/units/dpath_ddr5.rst, "Read capture" and "Decoder hookup"): the
   tag FIFO, the capture of the BL16 burst over two cycles with the ``dfi_rddata_valid`` check,
   both codewords' syndromes in the capture stage, the holding FIFO (``RD_RET_CREDITS`` lines)
-  and the decoder, one ``ard_ecc_dec`` taking the two codewords in turn. It takes
+  and the two codewords' decoders. It takes
   ``d5_col_of(i_col_cmd)``, the read-queue entry, the
   kind from the lookup and the expected line ``d5_fold_addr(i_col_cmd.addr, 0)``; the devices
   of ``i_dev_mark`` (two marks at x4) go to both codewords' decoders, sampled when the line
@@ -253,8 +253,8 @@ entry at every retire, at DDR4 and DDR5 alike; its retry output and count stayed
 bench now applies a round's settings at the drive point of the cycle after the drain and fails
 if a report is valid when they change.
 
-With one decoder per subchannel (doc/units/ecc.rst), the capture order handling and the
-subchannel check: ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full
+With the time-shared decoder that was not kept (doc/units/ecc.rst), the capture order handling
+and the subchannel check: ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full
 --only unit.wrrd5`` on the tree of commit ``40f6666``: seeds 1, 2 and 3 pass (363, 399 and 399
 write bursts, 574, 607 and 613 decoded lines, 157, 184 and 205 forwarded lines; 22, 32 and 31
 reads with a command address-parity fault, each retried and, where the fault was kept, answered

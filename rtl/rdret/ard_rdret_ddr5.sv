@@ -10,7 +10,7 @@
 // the RD and read by the decoded line's entry (a read-queue entry has at most one read between
 // issue and hand-off: it stays issued until its line is handed off).
 // Latency: that of ard_rdret_dec_ddr5: last data phase (in the burst's second cycle) in X, a
-// clean line with nothing queued ahead at the output in X+1, a decoded line 7 to 12 cycles
+// clean line with nothing queued ahead at the output in X+1, a decoded line 6 to 8 cycles
 // later; the table adds no cycle.
 // Handshakes: as ard_rdret_dec: DFI read data never backpressured, decoded lines valid/ready
 // (i_ready may depend on the outputs but not on o_valid).
@@ -112,7 +112,7 @@ module ard_rdret_ddr5
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Capture, holding FIFO and the decoder (the two codewords in turn)
+  // Capture, holding FIFO and the two codewords' decoders
   // ---------------------------------------------------------------------------------------------
   err_class_e                                     dec_class;
   logic                                           dec_worse;

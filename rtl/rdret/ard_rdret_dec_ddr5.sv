@@ -7,8 +7,8 @@
 // The outputs are the decoded lines in DRAM return order with their tag; the retry, reorder
 // and RMW actions of the read return path act on them.
 // Latency: last data phase in cycle X: a clean line with nothing queued ahead leaves in X+1;
-// a line with nonzero syndromes 7 (erasures only) to 12 (both codewords on the slow path) cycles
-// later (ard_ecc_dec_ddr5). A capture order fault leaves as a missing valid (ard_rdret_cap_ddr5).
+// a line with nonzero syndromes 6 (erasures only) to 8 (slow path) cycles later. A capture order
+// fault leaves as a missing valid (ard_rdret_cap_ddr5).
 // Handshakes: DFI read data never backpressured; decoded lines valid/ready (i_ready may depend
 // on the outputs, not on o_valid); o_credit_return pulses once per line taken. The scheduler
 // issues a read only with one of RD_RET_CREDITS credits, which cover the tag FIFO, the capture
