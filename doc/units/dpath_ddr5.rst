@@ -57,12 +57,15 @@ Interfaces
   SEC-DED write buffer (the corrected row in R+1; doc/units/wrpath.rst, "DDR5 (server-ddr5)").
 * ``o_poison_set_valid`` / ``o_poison_set_idx``: the line is written poisoned (stored poison,
   byte-parity, address-parity or address mismatch), so that the buffer can mark the row as the
-  DDR4 path does; ``o_enc_par_err``: one pulse per line with a parity or address mismatch.
+  DDR4 path does; ``o_enc_par_err``: one pulse per line with a parity or address mismatch;
+  ``o_subch_err``: one pulse per line whose stored address names the other subchannel (the
+  line is not written, see below; fault source 28 ``wr_subch`` in the channel).
 * DFI: ``o_dfi_wrdata`` (320 bits), ``o_dfi_wrdata_en`` per phase, ``o_dfi_wrdata_cs_n`` per
   phase and rank (the target rank low on the burst's phases); ``o_wr_beats`` = 2 x enabled
   phases (registered with the data).
 * Settings, static during traffic: ``i_tphy_wrlat`` (phases, 12..72), ``i_fold_en``,
-  ``i_inject`` (``inject_cfg_t``) and ``i_inject_half``.
+  ``i_inject`` (``inject_cfg_t``) and ``i_inject_half``; ``i_subch``, the stage's subchannel
+  index (a constant of the channel).
 
 Pipeline
 --------
@@ -80,7 +83,8 @@ cycle     what happens
 R         write-buffer read request; injection arming for this write
 R+1       the buffer's answer registered (data, parity, address, address parity, poison)
 R+2       byte parity of the data, parity of the stored address, the stored rank, bank group,
-          bank and column against the command's; half 0 into ``ard_ecc_enc_ddr5`` (one
+          bank and column against the command's, the stored subchannel bit against
+          ``i_subch``; half 0 into ``ard_ecc_enc_ddr5`` (one
           registered stage) with the stored address folded (an address injection XORs into
           the injected half's address)
 R+3       half 1 into the encoder from the same registers; half 0 placed: check symbols XOR
@@ -94,6 +98,24 @@ T..T+2    the output register drives the DFI: a codeword's first phases OR the p
 Each codeword is placed like a DDR4 BL8 burst without CRC, one per cycle, so two WRs every two
 cycles (tCCD 8 nCK) abut on the bus without a gap; a codeword landing on a phase that the spill
 still holds is asserted (DFI overrun), as are two write-buffer reads in consecutive cycles.
+
+Subchannel check: the column command carries no subchannel, so a line that reached the wrong
+subchannel's write queue with its address parity intact (a routing fault between the arbiter
+and the queues) would be written over the line of the same rank, bank, row and column of this
+subchannel, with a valid codeword of its own address, and its own line would keep its older
+data. The stage compares bit 30 of the stored fold-layout address (bit 31 of the controller
+line address) with ``i_subch``; on a mismatch the line is not written: its burst enables no
+phase, drives no chip select and no data (the placement stage gates both halves), and
+``o_subch_err`` pulses with the line's half 0 placement (as ``o_enc_par_err``). The WR command
+itself has left in cycle c, before the write-buffer read (R >= c): the devices receive a WR
+without its data burst. What a DDR5 device stores then is not defined by the DFI; the device
+model stores nothing and reports a ``WRDATA`` violation (doc/units/ddr5_model.rst), so no
+top-level test plants this fault (no legal traffic and no diagnostic injection produces it);
+``unit.dpath5`` does, through its write-buffer model. The write was answered when it was
+posted (B is posted, architecture page, "Request flow and ordering"), so the loss is reported
+by the fault source only: the error log keeps no record of the line's address, and the line's
+own location (in the other subchannel) keeps its older data, which a later read returns as a
+valid codeword.
 
 Poison is applied in the placement stage as the check-symbol difference of the complemented
 address (the code is linear), not through the encoder's ``i_poison``: a parity or address
@@ -148,9 +170,26 @@ back.
 Valid check: each cycle the expected mask is the starting half's phases ``sp..3`` OR the
 completing half's phases ``0..sp-1``. A missing valid on an expected phase marks the read's line
 (``o_verr``), never the next read's and never shifting any data; a valid on a phase that no read
-expects raises only ``o_rd_valid_err``, as in the DDR4 read return path. A capture order fault of
-the syndrome unit (``o_order_err``) also marks the line; the capture never produces one
-(asserted).
+expects raises only ``o_rd_valid_err``, as in the DDR4 read return path.
+
+Capture order fault: the syndrome unit pairs the halves it receives by their half index, on its
+own state, and reports a half 1 without a held half 0 (``o_order_err`` with the line) or a half
+0 that meets a held one (``o_order_err`` alone, the cycle after that half 0; it then drops both
+halves 0, since neither can be paired with certainty). The capture handles both like a missing
+valid, so that the read return path retries the read and answers SLVERR when the retries run
+out (doc/units/rdret.rst, "Output actions"): a lone half 1's line leaves marked (``o_verr``);
+for a half 0 that met a held one, the held half's line leaves marked in that cycle, with the
+tag of the older half 0 (the capture keeps the tags of the last two halves 0; a lost line
+follows a half 0's completion and a captured line a half 1's, so the two never meet); and
+``o_rd_valid_err`` pulses in the cycle of the order fault (fault source 8 ``rd_valid``). The
+capture's half sequencing never produces an order fault by itself (asserted, except for the
+injection below); a fault in its sequencing flops is what the check covers.
+
+Diagnostic injection of a capture order fault (INJ_CTRL kind 9, ``INJ_RD_ORDER``, with
+``device`` = the subchannel, ``i_subch``): the arming rules of the write path (``en``,
+``skip``, ``once``) on the RDs/RDAs of the subchannel; an armed read carries a mark in its tag,
+and its half 0 does not enter the syndrome unit, which then sees its half 1 alone. The data
+move and the line register are unchanged. ``addr_match`` does not apply to this kind.
 
 Decoder hookup (``ard_rdret_dec_ddr5``)
 =======================================
@@ -158,12 +197,14 @@ Decoder hookup (``ard_rdret_dec_ddr5``)
 The captured line, with its syndromes forced to zero when ECC is off (``i_ecc_en``) or the line
 is marked (it then passes the decoder as clean and its data is not to be used, as in the DDR4
 read return path), goes through ``ard_rdret_hold`` (``RD_RET_CREDITS`` lines, a bypass when
-empty) into ``ard_ecc_dec_ddr5`` (marks ``i_dev_mark`` sampled when a line enters it). Output:
+empty) into ``ard_ecc_dec_ddr5`` (two decoders, one per codeword; marks ``i_dev_mark``
+sampled once per line when it enters). Output:
 valid/ready, the corrected line, the line's class (the worse of its two codewords), the worse
 half and each codeword's class, received address, corrected positions and their number, device
 and marks used, the syndromes, the mark ``o_verr`` and the tag; ``o_credit_return`` once per line
 taken. A clean line with nothing queued ahead leaves in X+1 (no added cycle); a line with
-nonzero syndromes 6 to 8 cycles later (doc/units/ecc.rst).
+nonzero syndromes 6 (erasures only) to 8 (slow path) cycles later (doc/units/ecc.rst,
+"Latency and throughput" of the DDR5 codeword).
 
 Credits: the scheduler issues a read only with one of the ``RD_RET_CREDITS`` read-return credits
 of the DDR4 read path, returned here; they cover the tag FIFO, the capture stage, the holding
@@ -182,6 +223,12 @@ Decisions where the specification was silent
   does in the DDR4 write path.
 * The injected codeword is a separate setting (``i_inject_half``) rather than a reuse of a
   pin or device bit.
+* A line whose stored address names the other subchannel is not written (no data burst for its
+  WR) rather than written poisoned: a poisoned burst would overwrite the line of this
+  subchannel that the command addresses. The WR itself cannot be withdrawn at this stage.
+* A capture order fault is a read-data valid fault (retry, SLVERR, ``rd_valid``) rather than a
+  fault source of its own: the architecture page's missing-valid rule covers a line without
+  complete data, and the half sequencing is part of the capture's data move.
 * An extra read-data valid marks no line (the DDR4 rule): the capture takes the data by latency,
   so the line on its expected phases is the read's; a shifted burst also drops an expected
   valid at its other end, which marks it.
@@ -216,7 +263,9 @@ unit                       cells   registers  worst setup   worst hold  worst pa
                                                                         the encoder register)
 =========================  ======  =========  ============  ==========  ===========================
 
-``ard_rdret_dec_ddr5`` (with the holding FIFO and the two decoders) has not been synthesized.
+``ard_rdret_dec_ddr5`` (with the holding FIFO and the decoder) has not been synthesized. The
+capture stage's figures above are of the tree before the capture order handling and the
+injection kind (a few flops and a 16-bit counter more).
 
 Verification
 ============
@@ -225,32 +274,52 @@ Unit bench ``dv/unit/dpath5`` (doc/testplan.rst, "Unit test dv/unit/dpath5"): a 
 random lines through a write-buffer model, ``ard_wrpath_wdata_ddr5``, a DFI data model and
 ``ard_rdret_dec_ddr5``, with the expected bursts and decoded lines from the C++ model's DDR5
 codec (``dpath5_model.cpp``), never from the RTL. Run with ``python3 dv/run_tests.py --build
-build --jobs 2 --build-jobs 2 --only unit.dpath5`` on tree ``d0e8390``: seeds 1, 2 and 3 pass
-(12 rounds each):
+build --jobs 2 --build-jobs 2 --tier full --only unit.dpath5`` on the tree of commit
+``dd14e92`` (the subchannel check, the capture order handling; with the time-shared decoder
+that was not kept, doc/units/ecc.rst):
+seeds 1, 2 and 3 pass (12 rounds each, 0 errors):
 
 ======  =======  ===================  ===================  ==============================
 seed    cycles   writes (back to      reads (back to       decoded classes: clean, CE,
                  back), all bursts    back), all lines     ADDR, POISON, UE
                  checked on the DFI   checked
 ======  =======  ===================  ===================  ==============================
-1       2,324    484 (358)            657 (396)            437, 79, 83, 6, 52
-2       2,507    509 (299)            689 (437)            388, 59, 180, 25, 37
-3       2,695    599 (375)            672 (381)            505, 58, 41, 28, 40
+1       3,090    513 (335)            645 (330)            377, 44, 129, 10, 85
+2       2,529    494 (310)            664 (386)            453, 88, 45, 22, 56
+3       2,523    479 (288)            564 (323)            404, 63, 44, 14, 39
 ======  =======  ===================  ===================  ==============================
 
-Per seed: 10, 23 and 22 write-buffer faults (parity, address parity, address mismatch), 2, 5
-and 5 injected writes, 31, 26 and 20 lines with a dropped valid (each marked), 68, 74 and 67
-lines whose codewords differ in class; 71, 92 and 147 clean lines were checked to leave in the
-cycle after their last data phase (rounds without backpressure, nothing queued ahead), and
-every line left the capture stage in that cycle. A planted fault in a copy of the capture stage
-(the completing half's phases no longer checked against ``dfi_rddata_valid``) fails seed 1 with
-5 lines whose dropped valid was not marked.
+Per seed: 30, 15 and 28 write-buffer faults (parity, address parity, address mismatch, other
+subchannel), of which 12, 6 and 8 lines of the other subchannel (none written: no enable on
+their phases, one ``o_subch_err`` each, in order; 501, 488 and 471 bursts written); 1, 4 and 1
+injected writes; 1, 1 and 2 injected capture order faults (each line marked, its
+``o_rd_valid_err`` in the cycle the line left the capture); 29, 27 and 18 marked lines
+(dropped valids and capture order faults); 75, 79 and 51 lines whose codewords differ in class;
+62, 9 and 151 clean lines were checked to leave in the cycle after their last data phase
+(rounds without backpressure, nothing queued ahead), and every line left the capture stage in
+that cycle. No planted fault was run against this version of the bench; on the earlier tree a
+planted fault in a copy of the capture stage (the completing half's phases no longer checked
+against ``dfi_rddata_valid``) failed seed 1 with 5 lines whose dropped valid was not marked.
+
+Top level: ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
+top.server_ddr5`` on the tree of commit ``d4fa14b`` (with the time-shared decoder): 20 of 21 runs pass (smoke, ddr5_rand_mix,
+decerr, backpressure, reset, ddr5_dev_fault, ddr5_addr_half, ddr5_swap with their seeds,
+regs_ddr5, ddr5_rd_order seeds 1 and 2); ``ddr5_perf_seq.s1`` fails as listed in
+dv/tests/known_issues.txt (53.79 %, the same figure as before this change). ``ddr5_rd_order``
+(doc/testplan.rst, server-ddr5) plants the capture order fault with INJ_CTRL kind 9 on each
+subchannel: once, 2 device reads and OKAY with the line's data; the other subchannel
+selected, 1 device read and no fault source; every read, 3 device reads (1 + ``retry_max``)
+and SLVERR; FAULT_SRC_STATUS rd_valid only and o_fault_ue where the injection hit.
 
 Not run or not covered: reset under traffic and a
 settings change with traffic in flight are not tested (the settings are static during traffic);
 ``addr_match`` of the injection is exercised only with the address of one of the round's writes
 and ``skip`` 0; the decoded lines' ``o_mark_used`` is not compared (the model gives no marks
-used); no formal proof covers these stages.
+used); no formal proof covers these stages; the half 0 that meets a held one (the syndrome
+unit's second kind of capture order fault, with the lost line it makes the capture emit) is
+reached only in ``unit.ecc_ddr5`` (the syndrome unit alone), since neither the capture nor the
+injection produces it; the subchannel check is not reached at the top level (see "Write
+data").
 
 Not built
 =========

@@ -430,7 +430,8 @@ module                   role
                          capture delivers them (half 0, then half 1); half 0's syndromes held
                          until half 1's; the line leaves with both, registered at the end of
                          its half-1 cycle; ``o_order_err`` for a half 1 without a held half 0
-                         (with the line) or a half 0 replacing a held one (alone)
+                         (with the line) or a half 0 meeting a held one (alone; both halves
+                         0 are dropped, so neither is paired with the wrong half 1)
 ``ard_ecc_dec_ddr5``     two ``ard_ecc_dec`` (32-pin x4 shape), one per codeword, accepting
                          and delivering the same lines together; line class the worse of the
                          two; per-codeword report fields; the marks sampled once per line
@@ -523,6 +524,39 @@ syndrome unit folding half index 0 into both halves, and the second decoder expe
 index 0. All three fail the test: the first on the lines whose codewords are POISON and ADDR
 (line class and worse half), the second on the syndromes of every half 1, the third on the
 reconstructed address of codeword 1 (on every line, clean ones included) and on swapped halves.
+
+Time-shared decoder: built, measured, not kept
+----------------------------------------------
+
+One ``ard_ecc_dec`` per subchannel taking the two codewords of a line in turn (codeword 0 in
+the line's acceptance cycle, codeword 1 from a register in the next free cycle, a pairing
+register for codeword 0's result, the line leaving with codeword 1's) was built to halve the
+decoder area (commits ``84b8b96`` to ``d4fa14b`` of its branch) and measured with
+``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
+unit.ecc_ddr5`` (seeds 1, 5, 29). Every data, class and report check passed (541 decoder lines
+a seed, no miscorrection), but the unit test failed in every seed on three of the
+architecture's decode figures that it checks:
+
+=========================================================  ===================================
+measure                                                    time-shared decoder (limit)
+=========================================================  ===================================
+added cycles, clean line                                   0 (0)
+added cycles, erasure path (both codewords)                7 (at most 8)
+added cycles, slow path in one codeword, no mark           9 (at most 8: missed)
+added cycles, slow path in one codeword, one mark          8
+added cycles, slow path in both codewords, no mark         12 (at most 8: missed)
+acceptance, erasure-path lines back to back                one per 2 cycles (one per cycle:
+                                                           missed)
+acceptance, slow-path lines                                largest gap 8 (at most 4: missed)
+=========================================================  ===================================
+
+The second codeword waits for the first on the slow path (the key-equation stage takes a
+codeword every 4 cycles without a mark), and a failed device that is not yet marked puts both
+codewords of every line it touches on the slow path. The figures are the architecture's, and
+the unit test passed with the two decoders, so the two decoders per subchannel stay; the area
+(152,359 cells per pair before placement, below) stays a listed weakness. A decoder that meets
+the figures with less area needs a second slow path only (the syndrome, erasure and
+correction stages shared), which was not built.
 
 Synthesis of the DDR5 codeword cells
 ------------------------------------

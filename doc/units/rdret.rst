@@ -174,7 +174,8 @@ end is ``ard_rdret_ddr5``:
 * ``ard_rdret_dec_ddr5`` (doc/units/dpath_ddr5.rst, "Read capture" and "Decoder hookup"): the
   tag FIFO, the capture of the BL16 burst over two cycles with the ``dfi_rddata_valid`` check,
   both codewords' syndromes in the capture stage, the holding FIFO (``RD_RET_CREDITS`` lines)
-  and the two codewords' decoders. It takes ``d5_col_of(i_col_cmd)``, the read-queue entry, the
+  and the two codewords' decoders. It takes
+  ``d5_col_of(i_col_cmd)``, the read-queue entry, the
   kind from the lookup and the expected line ``d5_fold_addr(i_col_cmd.addr, 0)``; the devices
   of ``i_dev_mark`` (two marks at x4) go to both codewords' decoders, sampled when the line
   enters them.
@@ -194,7 +195,21 @@ end is ``ard_rdret_ddr5``:
   index field would change the report width that the DDR4 users and benches rely on.
 * Latency: last data phase (in the burst's second cycle) in X, the reorder-buffer write in X+1
   for a clean line with nothing queued ahead, as at DDR4: the table and the worse-codeword
-  selection add no register. A decoded line leaves 6 to 8 cycles later (doc/units/ecc.rst).
+  selection add no register. A decoded line leaves 7 to 12 cycles later (doc/units/ecc.rst,
+  "Latency and throughput" of the DDR5 codeword).
+* Ports of DDR5 only (tied off or unused at DDR4): ``i_subch``, the channel's subchannel index
+  (``ard_channel`` ties it to ``CH_IDX``), and ``i_inject``, the diagnostic injection settings,
+  of which the read capture uses kind 9 (``INJ_RD_ORDER``, a capture order fault of subchannel
+  ``device``). A capture order fault of the syndrome unit reaches this page's missing-valid
+  handling: the line it concerns arrives with ``verr`` set (retried with the valid retry count,
+  SLVERR when it runs out) and ``o_rd_valid_err`` pulses (fault source 8 ``rd_valid``);
+  doc/units/dpath_ddr5.rst, "Read capture".
+* Command address parity at DDR5: as at DDR4, ``line_addr_par`` of the RD's controller line
+  address (the expected address folded into both codewords) is compared with the read entry's
+  stored address parity when the RD issues, here into the read table rather than the tag FIFO;
+  a mismatch is ``addr_err`` with ``ecc_en`` (retried like an uncorrectable line, then
+  SLVERR). No top-level knob or injection can make the parities differ (the port computes the
+  parity of the address it maps); ``unit.wrrd5`` plants it through the lookup's parity.
 
 Verification at DDR5: unit bench ``dv/unit/wrrd5`` (``tb_wrrd5``, seed 1 in CI, seeds 2 and 3
 in the full list). It drives ``ard_wrpath`` and ``ard_rdret`` at ``CFG_SERVER_DDR5_CTRL``,
@@ -237,6 +252,20 @@ entry, and the entry's next read reported the count. ``ard_rdret`` clears both c
 entry at every retire, at DDR4 and DDR5 alike; its retry output and count stayed consistent. The
 bench now applies a round's settings at the drive point of the cycle after the drain and fails
 if a report is valid when they change.
+
+With the time-shared decoder that was not kept (doc/units/ecc.rst), the capture order handling
+and the subchannel check: ``python3 dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full
+--only unit.wrrd5`` on the tree of commit ``40f6666``: seeds 1, 2 and 3 pass (363, 399 and 399
+write bursts, 574, 607 and 613 decoded lines, 157, 184 and 205 forwarded lines; 22, 32 and 31
+reads with a command address-parity fault, each retried and, where the fault was kept, answered
+SLVERR as the model of this page predicts; ``o_subch_err`` never set). Seed 1 had failed on the
+tree of commit ``84b8b96`` with 8 errors: a read data enable window with no RD, at the start of
+a round whose ``trddata_en`` (61) differed from the previous round's (29). The cause was the
+bench: it changed the setting about 14 cycles after the round's last RD, while
+``ard_rdret_rden_ddr5``'s delay line (16 cycles) still held that RD's window, which the new
+delay tap played again (the decoder's later hand-offs had moved the end of the round). The
+setting is static during traffic; the module's header now states the 16 cycles, and the bench
+waits 16 cycles after the last RD before changing settings.
 
 Read data enable: at DDR4 ``ard_dfi_cmd`` drives ``dfi_rddata_en`` and ``dfi_rddata_cs_n``. At
 DDR5 ``ard_rdret_rden_ddr5`` drives them for a subchannel: for every RD/RDA of the final column

@@ -116,6 +116,7 @@ package ard_test_pkg;
   `include "ard_test_ddr5_perf_idle_lat.svh"
   `include "ard_starve5_mon.svh"
   `include "ard_test_ddr5_perf_starve.svh"
+  `include "ard_test_ddr5_rd_order.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -169,6 +170,10 @@ package ard_test_pkg;
       end
       "ddr5_perf_starve": begin
         ard_test_ddr5_perf_starve t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_rd_order": begin
+        ard_test_ddr5_rd_order t = new(env, name, seed);
         return t;
       end
       "clocks": begin

@@ -30,6 +30,9 @@ module ard_rdret_ddr5
   input  dfi_cfg_t                            i_dfi,
   input  ecc_cfg_t                            i_ecc,
   // verilator lint_on UNUSEDSIGNAL
+  // Diagnostic injection (the read capture's kind INJ_RD_ORDER)
+  input  inject_cfg_t                         i_inject,
+  input  logic                                i_subch,      // this subchannel's index
   // Devices marked failed, sampled by the decoder when a line enters it (both codewords)
   input  dev_mark_t                           i_dev_mark,
   // Issued column commands and the read-queue entry of a RD/RDA (looked up in its cycle)
@@ -137,6 +140,8 @@ module ard_rdret_ddr5
     .i_tphy_rdlat      (i_dfi.tphy_rdlat),
     .i_fold_en         (i_ecc.addr_fold_en),
     .i_ecc_en          (i_ecc.ecc_en),
+    .i_inject          (i_inject),
+    .i_subch           (i_subch),
     .i_dev_mark        (i_dev_mark),
     .i_col_cmd         (d5_col_of(i_col_cmd)),
     .i_col_rq_idx      (cmd_idx),

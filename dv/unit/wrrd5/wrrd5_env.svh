@@ -490,6 +490,10 @@ class wrrd5_env;
       end
     end
     if (vif.enc_par_err === 1'b1) n_enc_par_err++;
+    if (vif.subch_err !== 1'b0) begin
+      env_fail($sformatf(
+               "cycle %0d: o_subch_err %b for a line of this subchannel", cyc, vif.subch_err));
+    end
     if (vif.wbuf_ce !== 1'b0 || vif.wbuf_ue !== 1'b0) begin
       env_fail($sformatf("cycle %0d: write-buffer SEC-DED event without a fault", cyc));
     end
@@ -566,6 +570,7 @@ class wrrd5_env;
 
   task automatic run(int unsigned rounds);
     vif.rst_n = 1'b0;
+    vif.subch = subch;
     vif.op_valid = 1'b0;
     vif.fwd_valid = 1'b0;
     vif.retire_valid = 1'b0;
@@ -579,6 +584,10 @@ class wrrd5_env;
     for (int i = 0; i < rounds; i++) begin
       longint start;
       if (i > 0) begin
+        // The read data enable's delay line (ard_rdret_rden_ddr5) holds each RD's enable window
+        // for 16 cycles: trddata_en may change only 16 cycles after the last RD (a change inside
+        // that time would replay or drop the window; the setting is static during traffic).
+        while (4 * cyc < last_rd_p + 4 * (RDEN_HISTORY + 1)) tick();
         rnd = new(i);
         cfg_due = 1'b1;
         repeat (3) tick();
