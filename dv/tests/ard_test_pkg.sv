@@ -108,6 +108,7 @@ package ard_test_pkg;
   `include "ard_test_ddr5_addr_half.svh"
   `include "ard_test_ddr5_swap.svh"
   `include "ard_test_ddr5_perf_seq.svh"
+  `include "ard_test_ddr5_subch_hold.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -145,6 +146,10 @@ package ard_test_pkg;
       end
       "ddr5_perf_seq": begin
         ard_test_ddr5_perf_seq t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_subch_hold": begin
+        ard_test_ddr5_subch_hold t = new(env, name, seed);
         return t;
       end
       "clocks": begin
