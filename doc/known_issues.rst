@@ -20,22 +20,27 @@ Failing tests
 Each is listed in ``dv/tests/known_issues.txt``; "full list only" marks a run that ``make
 test`` (the CI tier) does not hold and ``make regress`` does.
 
-* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command 286
-  cycles (reads 242, writes 286) against the target of 160 with a starvation cap of 128; a
-  starved write and a starved read of one bank and different rows close each other's row
-  across batch switches (four ACT/PRE round trips before the 286-cycle write is served); the
-  remedy outlined in the scheduler page ("Starvation bound under full load") is not built.
-* ``top.server_ddr5.ddr5_perf_seq.s1``: sequential reads from four ports at server-ddr5 put
-  data on 53.79 % of the cycles (0.538 per subchannel; target 90 %); the device model counts
-  677 and 681 ACTs for 5,930 RDs per subchannel, so the ports' streams meet in the same banks
-  on different rows (the DDR5 reset map hashes no bank bits, the DDR4 one does); not
-  confirmed, no attempt at the figure yet.
-* ``unit.sched5.s3`` (full list only): the DDR5 run of the scheduler bench exceeds the bench's
-  starvation bound (the cap of 48 plus 64 cycles) with 124 cycles (one read); every other check
-  passes; a starved miss takes longer to serve at DDR5 (write recovery CWL + 8 + tWR = 80 nCK,
-  BL16 column commands two cycles apart); not analysed.
-* ``unit.sched5.s6`` (full list only): the same bound exceeded with 145 cycles (four entries,
-  reads and writes); same suspected cause as seed 3; not analysed.
+* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command 186
+  cycles (reads 170, writes 186) against the target of 160 with a starvation cap of 128, with
+  the bank owner of starved entries, the immediate batch end and the aged pick class from
+  ``starve_prep`` (tree ``634c5a8``, ``dv/run_tests.py --only top.server_rdimm.perf_starve``);
+  179 cycles with the bank owner alone, 286 before it; the scheduler page's argument covers a
+  starved entry that owns its bank, not a second starved entry of another row of the same bank
+  ahead of it, and the admission limit is a total, not per bank (``doc/units/sched.rst``,
+  "Starvation bound under full load"); three attempts.
+* ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5, 184 cycles (reads
+  163, writes 184) against 160 (tree ``63fe2c9``); a starved miss behind a write's recovery
+  takes about 40 cycles at DDR5, more than the 32-cycle margin; not analysed further.
+* ``unit.sched.s1`` to ``unit.sched.s4`` and ``unit.sched5.s1`` to ``unit.sched5.s8``: the
+  scheduler bench's starvation bound is now the cap plus 32 cycles (the specification's
+  margin), with two new cases (a starved read and a starved write of one bank on different
+  rows; a queue held at the admission limit with row misses to one bank); the bound is missed
+  (figures in the runner's log and ``doc/units/sched.rst``, "Unit bench"); the one-bank case
+  cannot be met with a total admission limit (one bank serves one row miss per tRC).
+* ``top.server_ddr5.ddr5_perf_rw.s1``: 2:1 read/write mix at server-ddr5 without write CRC
+  (DDR5 write CRC is not built): 72.22 % against 75 % (tree ``ef69925``, one attempt with the
+  bank-hashed map); read/write turnarounds and row misses of the adaptive page policy at DDR5
+  (``doc/units/ddr5.rst``, "Performance at server-ddr5").
 * ``unit.cim5_rec.s2`` (full list only): no failed check, but fewer than 3 commands blocked as
   dependents of a blocked ACT in one of its two kinds (same cycle, later cycle), the bench's
   own minimum; the seed passed before the DDR5 work was merged; not analysed.
@@ -43,8 +48,9 @@ test`` (the CI tier) does not hold and ``make regress`` does.
 Missed targets
 --------------
 
-* Starvation bound at server-rdimm: 286 cycles against 160 (``perf_starve``, above).
-* Sequential reads at server-ddr5: 53.79 % against 90 % (``ddr5_perf_seq``, above).
+* Starvation bound: 186 cycles at server-rdimm and 184 at server-ddr5 against 160
+  (``perf_starve``, ``ddr5_perf_starve``, above).
+* 2:1 read/write mix at server-ddr5: 72.22 % against 75 % (``ddr5_perf_rw``, above).
 * CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
   not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
   CPU s; the CI tier of ``a797038`` at 2 jobs could not be run whole on the loaded host (its
@@ -53,10 +59,10 @@ Missed targets
   full list) have not been measured in one whole run. CI's 30 minutes on an idle 8-core host
   are not shown either: every run so far shared its host (``doc/testplan.rst``, "CI and
   regression").
-* Release layout: ``make pnr`` has laid out 4 of the 16 automotive-x8 units (``ard_timing``,
-  ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``); the other 12 have no routed figure (layouts
-  stopped for memory or time on the shared host), so routing, DRC and post-route slack of the
-  configuration are not shown and the release check does not pass
+* Release layout: ``make pnr`` has laid out 5 of the 16 automotive-x8 units with status ok
+  (``ard_timing``, ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``, ``ard_refresh``); the
+  other 11 have no routed figure, so routing, DRC and post-route slack of the configuration
+  are not shown and the release check does not pass
   (``doc/units/synthesis.rst``, "Layout (make pnr)").
 
 Features not built
@@ -129,10 +135,9 @@ Weaknesses found by reasoning
 * The monitor's MPR mode checks neither tCCD_L between MPR reads of pages 1 to 3 nor the 1x
   refresh mode that the standard requires for a REF in MPR mode; an initialization-list step
   that writes MR3 with A2 = 1 is not refused (a software MRS of it is).
-* The read queue's ``a_rsv_kept`` assertion compares a setting with itself in its ``$past``
-  term, so its exemption for a run-time change of the reservations never applies.
-* server-ddr5: a full queue of one subchannel stalls the arbiter's shared grant pipeline for
-  both (head-of-line blocking; ``doc/units/channel.rst``).
+* Arbiter: stage D can still wait for a read-queue entry, for both channels, when RMW or scrub
+  reads beyond their reservations take unreserved entries while port reads of the channel are
+  in flight (``doc/units/arb.rst``, "Channel flow control"); not seen in the runs.
 * Port watchdog: a response behind the head of the B or R FIFO is not timed alone, so a master
   that takes at least one response per limit is not reported (``doc/units/safety.rst``).
 * Exclusive access: a read of another port between the lines of a passing multi-line exclusive
@@ -151,11 +156,15 @@ Weaknesses found by reasoning
   asynchronous FIFOs): every array but the reorder buffer is below the 4,096-bit macro
   threshold (``doc/units/port.rst``).
 * ``ard_ecc_dec_ddr5`` holds two full decoders per subchannel (four at server-ddr5; 152,359
-  cells per pair before placement): one decoder taking the two codewords in turn would keep the
-  line rate at about half the area (``doc/units/ecc.rst``).
-* The DDR5 syndrome unit's capture-order fault (``o_order_err``) does not reach the read return
-  path's missing-valid handling: the DDR5 capture asserts that it never occurs
-  (``a_no_order_err``).
+  cells per pair before placement): a decoder taking the two codewords in turn was built and
+  missed the architecture's decode figures (slow path 9 to 12 added cycles against 8,
+  erasure-path lines one per 2 cycles against one per cycle), so it was not kept; a shared
+  decoder with a second slow path only is not built (``doc/units/ecc.rst``).
+* A DDR5 write whose stored line belongs to the other subchannel (fault source ``wr_subch``) is
+  not written, but its WR has already gone to the device (which stores undefined data), the
+  write was answered OKAY when posted, the error log keeps no address for it and the line's
+  real location keeps its old data; only ``unit.dpath5`` reaches the check (no legal traffic or
+  injection produces it at the top level) (``doc/units/dpath_ddr5.rst``).
 * The DDR5 read data enable exists twice: ``ard_channel_ddr5_dfi`` in the channel and
   ``ard_rdret_rden_ddr5``, which only ``unit.wrrd5`` uses.
 * The DDR5 CA pin assignments (``ard_ddr5_cmd_pkg`` and the DFI agent's DDR5 decoder) come from
@@ -189,15 +198,19 @@ Checks not run
   of line and branch coverage and no full list of missed functional bins exists; the last
   figure is of the automotive-x8 tests alone on an earlier tree (lines 93.1 %, branches 91.3 %;
   ``doc/testplan.rst``, "Coverage").
-* Mutants: ``make mutants`` ran whole (30 killed, 0 survived, 0 waived) on trees before the
-  rebuilt scheduler and the DDR5 work (``c56f39e``, ``0f7438a``), not since.
-* Formal proofs run at small sizes (age matrices at N = 4 and 8, the read queue at 4 and 8
-  entries, the scheduler's credits at one rank and 4-entry queues); the server-rdimm sizes are
-  checked by the same properties in simulation only.
+* Mutants: ``make mutants`` ran whole on ``b967ad6`` (30 killed, 0 survived, 0 waived); the
+  changes merged after that tree (scheduler, arbiter split, monitor state split, DDR5 data path)
+  were not run against the table again. The draw has no line in the scrub and error-log units
+  or in ``rtl/sched`` (the lines are drawn once, so this is not changed by a new draw).
+* Formal proofs run at small sizes (age matrices at N = 4 and 8, N = 16 not finished; the read
+  queue at 4 and 8 entries; the scheduler's credits at one rank and 4-, 8- and 16-entry queues;
+  the reorder-buffer free list at N = 4 and 8, N = 64 not finished); the server-rdimm sizes are
+  checked by the same properties in simulation only. The refresh debt's pull-in floor across
+  mode changes is not proved (with free stagger leads the proof reached -34 at 4x, limit -32;
+  whether the refresh manager can produce such leads is not analysed).
 * Not tested at server-ddr5: ALERT_n, CA parity errors and the recovery at the top level (the
-  test PHY raises no ALERT_n; ``unit.cim5_rec`` covers the monitor alone), PHY updates, the
-  performance figures other than sequential reads (random reads, idle latency), scrub and
-  error-log paths, exclusive access, secure regions.
+  test PHY raises no ALERT_n; ``unit.cim5_rec`` covers the monitor alone), PHY updates, scrub
+  and error-log paths, exclusive access, secure regions.
 * ``unit.cim5`` plants single violations only: the priority among several rules violated by
   one command is not checked.
 * The DDR5 device model's bench keeps conservative timing of its own, so legal streams at the
@@ -225,7 +238,11 @@ Checks not run
   ``ard_arb_excl`` and the region filter ``ard_port_sec`` alone, and at server-ddr5 the top
   level, the channel, ``ard_wrpath`` and ``ard_rdret``; the two-channel top level and the DDR5
   channel are not in any ``make synth`` run.
-* ``make gls`` (a top-level test on the synthesized automotive-x8 netlist) has no result: its
-  Verilator build of the 455,912-cell netlist ran over 60 minutes and did not finish.
+* ``make gls`` (a top-level test on the synthesized automotive-x8 netlist) has no result: the
+  build was quadratic in Verilator's inlining (now ``-fno-inline`` and ``-O0``); the build of
+  the hierarchical netlist of ``a797038`` was stopped for host memory after 26 minutes of
+  Verilator's own step (it needs more than 6 GB free). The top-level ``make xcheck`` passes on
+  ``c343cfa``; on ``a797038`` it was not completed (host memory); the unit start-from-X benches
+  pass on ``a797038``'s synthesized units (``doc/units/synthesis.rst``).
 * ``make xcheck`` covers an idle window after reset; counters without reset that are loaded
   before use (for example the MPR read engine's wait counter) were not examined.
