@@ -35,16 +35,22 @@ subchannels (server-ddr5) is partly built for the next release.
   and rank XOR hashing, DECERR outside the mapped window; byte parity carried end to end to the
   encoder; reorder buffer, same-ID order; per-transaction watchdogs; AxLOCK exclusive access;
   secure regions (8 / 4 of 4 KB, AxPROT[1], port masks, lock until reset).
-- **Collision and QoS arbiter** (`ard_arb`): one grant per cycle by AxQOS, aging and per-port
-  credits; CAM over both queues: read-after-write forwarding, same-line write merging;
-  maintenance writes for scrub and ECC fill; the global exclusive monitor in grant order.
+- **Collision and QoS arbiter** (`ard_arb` and its sub-units): one grant per cycle by AxQOS,
+  aging and per-port credits; a line is granted only when its channel can take it (write-queue
+  and forward-slot credits, read-queue room, the admission throttle, per channel), so a held
+  subchannel does not block the other; CAM over both queues: read-after-write forwarding,
+  same-line write merging; maintenance writes for scrub and ECC fill; the global exclusive
+  monitor in grant order.
 - **Queues** (`ard_rdq`, `ard_wrq`): 64 + 64 entries (8 + 8; 32 + 32 per subchannel at
   server-ddr5) with row-hit tags, age matrices, write watermarks, reserved entries for RMW and
   scrub reads, starvation counters that pause while the entry's rank refreshes.
 - **Scheduler** (`ard_sched`): two-stage FR-FCFS over bank groups and ranks, one row and one
   column command per cycle on their earliest legal DFI phases, read/write batching, starvation
-  cap with admission throttle, open / closed / adaptive page policy, gear-down, read credits;
-  DDR5 two-phase command placement at server-ddr5.
+  cap with a bank owner for starved entries (no other entry's ACT or PRE to the bank until its
+  column command), an immediate batch end for a starved entry of the other direction, an
+  early-preparation age (`starve_prep`) that orders the picks, admission throttle, open /
+  closed / adaptive page policy, gear-down, read credits; DDR5 two-phase command placement at
+  server-ddr5.
 - **Timing engine** (`ard_timing`, `ard_timing_ddr5`): every DDR4 bank, bank-group and rank
   constraint (at DDR5, those of the commands built) from registers, counted in nCK, answers
   registered per bank and phase.
@@ -57,13 +63,17 @@ subchannels (server-ddr5) is partly built for the next release.
   counters on the outgoing command stream, with a parity-protected copy of the timing
   registers; flags, and optionally blocks, every checked rule (with the dependents of a blocked
   ACT); CA parity; ALERT_n recovery (halt, PREA, replay from a 16-entry history, write-CRC
-  re-issue, consecutive-alert limit); the DDR5 rules of `ard_cim_ddr5` at server-ddr5.
+  re-issue, consecutive-alert limit); the DDR5 rules of `ard_cim_ddr5` at server-ddr5. The
+  DDR4 shadow state is one block per bank and per rank (`ard_cim_state_bank`,
+  `ard_cim_state_rank`).
 - **ECC codec** (`ard_ecc_enc`, `ard_ecc_syn`, `ard_ecc_dec`): syndromes in the capture stage
   (a clean line adds no cycle); erasure path for marked devices at one line per cycle;
   errors-and-erasures slow path (Berlekamp-Massey, Chien, Forney); classes CLEAN, CE, ADDR
   (received address reconstructed), POISON, UE, in return order. At DDR5 a BL16 line is two
   codewords of the 32-pin code with the subchannel bit and half index folded in
-  (`ard_*_ddr5` cells); the line's class is the worse of the two.
+  (`ard_*_ddr5` cells, two decoders per subchannel); the line's class is the worse of the two;
+  a capture order fault of the two halves is handled as a missing read-data valid (retry, then
+  SLVERR).
 - **Write path** (`ard_wrpath`): write buffer in a 1R1W RAM with SEC-DED, byte-strobe RMW
   merge and re-encode, DDR4 write CRC, diagnostic injection.
 - **Read return path** (`ard_rdret`): capture at the programmed read latency checked against
@@ -84,7 +94,9 @@ subchannels (server-ddr5) is partly built for the next release.
 - **server-ddr5** (`ard_ddrc_server_ddr5`): two channel modules, one per 40-bit subchannel,
   each with its DFI interface (14-bit CA, BL16), the DDR5 timing engine, monitor rules and DFI
   command stage with CA parity, REFab refresh; ports and arbiter route lines by a hashed
-  subchannel bit (`doc/units/ddr5.rst`, `doc/units/channel.rst`). Not built at server-ddr5:
+  subchannel bit, the default map hashes bank group and bank with row bits; the DDR5 write
+  stage drops a line of the other subchannel (fault source `wr_subch`) (`doc/units/ddr5.rst`,
+  `doc/units/channel.rst`). Not built at server-ddr5:
   REFsb, RFM, power-down, self-refresh, ZQ calibration, MRR, DDR5 write CRC
   (`doc/known_issues.rst`).
 
