@@ -15,10 +15,10 @@
 // (data checked by the scoreboard).
 class ard_test_ddr5_subch_hold extends ard_test_ddr5_base;
 
-  localparam int unsigned HOLD_NCK = 16000;  // tRFC of the hold: 4,000 controller cycles
-  localparam int unsigned WIN = 2500;  // measurement window (cycles)
-  localparam int unsigned WARMUP = 1000;  // cycles of streaming before window A
-  localparam int unsigned FILL = 300;  // cycles from the held reads to window B
+  localparam int unsigned HOLD_NCK = 16000;   // tRFC of the hold: 4,000 controller cycles
+  localparam int unsigned WIN = 2500;         // measurement window (cycles)
+  localparam int unsigned WARMUP = 1000;      // cycles of streaming before window A
+  localparam int unsigned FILL = 300;         // cycles from the held reads to window B
   localparam int unsigned HELD_READS = 48;
   localparam int unsigned STREAM_LINES = 2048;  // subchannel-1 lines per streaming port
   localparam real MARGIN = 0.05;
@@ -119,8 +119,8 @@ class ard_test_ddr5_subch_hold extends ard_test_ddr5_base;
           int unsigned i;
           i = 0;
           while (!stop_stream) begin
-            env.drv[pp].submit(
-                make_txn(1'b0, 16'(i % 16), stream_q[pp][i%STREAM_LINES], BEATS_PER_LINE - 1));
+            env.drv[pp].submit(make_txn(1'b0, 16'(i % 16), stream_q[pp][i % STREAM_LINES],
+                                        BEATS_PER_LINE - 1));
             i++;
           end
         end
@@ -161,14 +161,10 @@ class ard_test_ddr5_subch_hold extends ard_test_ddr5_base;
     if (answered_in_hold != 0) begin
       fail($sformatf("%0d held reads were answered during the refresh", answered_in_hold));
     end
-    if (!ard_perf_mon::print_perf(
-            "subch_hold_util_ddr5", 100.0 * util_held, "%", ">=", 100.0 * (util_alone - MARGIN)
-        )) begin
-      fail($sformatf(
-           "subchannel 1 at %0.2f %% while subchannel 0 is held, alone %0.2f %%",
-           100.0 * util_held,
-           100.0 * util_alone
-           ));
+    if (!ard_perf_mon::print_perf("subch_hold_util_ddr5", 100.0 * util_held, "%", ">=",
+                                  100.0 * (util_alone - MARGIN))) begin
+      fail($sformatf("subchannel 1 at %0.2f %% while subchannel 0 is held, alone %0.2f %%",
+                     100.0 * util_held, 100.0 * util_alone));
     end
 
     // After the hold: the streams stop, every held read is answered once.
@@ -176,8 +172,8 @@ class ard_test_ddr5_subch_hold extends ard_test_ddr5_base;
     env.drain(drain_cycles);
     foreach (held_q[i]) begin
       if (n_okay(line_of(held_q[i])) != 1) begin
-        fail($sformatf(
-             "held read of %010h answered OKAY %0d times", held_q[i], n_okay(line_of(held_q[i]))));
+        fail($sformatf("held read of %010h answered OKAY %0d times", held_q[i],
+                       n_okay(line_of(held_q[i]))));
       end
     end
   endtask

@@ -143,8 +143,8 @@ module ard_arb
 
   if (!cfg_ok(
           CFG
-      ) || (WBUF_OP_CREDITS < 2) || ((WBUF_OP_CREDITS & (WBUF_OP_CREDITS - 1)) != 0) || (NCH > 2) ||
-          (WQX_W != CFG.WQ_IDX_W + NCH - 1)) begin : g_cfg_check
+      ) || (WBUF_OP_CREDITS < 2) || ((WBUF_OP_CREDITS & (WBUF_OP_CREDITS - 1)) != 0) ||
+          (NCH > 2) || (WQX_W != CFG.WQ_IDX_W + NCH - 1)) begin : g_cfg_check
     $error("ard_arb: unsupported configuration or write-buffer credit count");
   end
 
@@ -665,25 +665,19 @@ module ard_arb
     // Operation credits of the channel: every one not free is held by a write of the channel
     // in stage C, R or D or by its outstanding operations.
     a_op_cred_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(op_ops[c]) + 32'($countones(
-        wr_in_stage[c]
-    )) == WBUF_OP_CREDITS - 32'(op_cred[c]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(op_ops[c]) + 32'($countones(wr_in_stage[c])) == WBUF_OP_CREDITS - 32'(op_cred[c]));
     // Write-queue credits: free entries less the channel's writes in stages C, R and D (each
     // may still need an entry), exactly.
     a_wq_cred_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wq_cred[c]) + 32'($countones(
-        wr_in_stage[c]
-    )) + 32'($countones(
-        i_wq_valid[c]
-    )) == WQD);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(wq_cred[c]) + 32'($countones(wr_in_stage[c])) + 32'($countones(i_wq_valid[c])) == WQD);
     // Wait-slot credits: free slots less the channel's reads in stages C, R and D and the slot
     // that sent its forward in the previous cycle (its credit returns in this one).
     a_fwd_cred_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(fwd_cred[c]) + 32'($countones(
-        rd_in_stage[c]
-    )) + 32'(o_fwd_valid[c]) + 32'($countones(
-        fwd_slot_vld[c]
-    )) == FWD_WAIT_SLOTS);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(fwd_cred[c]) + 32'($countones(rd_in_stage[c])) + 32'(o_fwd_valid[c]) +
+      32'($countones(fwd_slot_vld[c])) == FWD_WAIT_SLOTS);
     // Every entry of a channel's queues belongs to that channel.
     for (genvar i = 0; i < RQD; i++) begin : g_rq_ch
       logic entry_ch;

@@ -114,10 +114,8 @@ module ard_arb_dec
   localparam int unsigned RQX_W = $clog2(NRQ);
   localparam int unsigned WQX_W = $clog2(NWQ);
 
-  if (!cfg_ok(
-          CFG
-      ) || (NCH > 2) || (RQX_W != CFG.RQ_IDX_W + NCH - 1) ||
-          (WQX_W != CFG.WQ_IDX_W + NCH - 1)) begin : g_cfg_check
+  if (!cfg_ok(CFG) || (NCH > 2) || (RQX_W != CFG.RQ_IDX_W + NCH - 1) ||
+      (WQX_W != CFG.WQ_IDX_W + NCH - 1)) begin : g_cfg_check
     $error("ard_arb_dec: unsupported configuration");
   end
 
