@@ -1644,18 +1644,6 @@ starvation         ``ddr5_perf_starve``: the load and register setting of the DD
                    only, then OKAY with the injection off
 =================  ==========================================================================
 
-``ddr5_subch_hold`` (one subchannel held while the other streams): ports 1 to 3 stream one-line
-reads over the subchannel-1 lines of their regions (64 outstanding per port). Phase A measures
-subchannel 1's data phases over 2,500 cycles with subchannel 0 idle. Phase B holds subchannel 0
-with one software REF of both its ranks (REF_CMD, CTRL.UNIT_CH = 0) at tRFC = 16,000 nCK (4,000
-cycles; TIM_RFC and D5_TIM_RFC), with periodic refresh off (REF_CTRL.ref_en = 0, tREFI 0xFFFF
-for the refresh-overdue watchdog) and the starvation cap at 4,095 so that the admission throttle
-lets the queues fill, while port 0 sends 48 one-line reads to subchannel 0; the 2,500-cycle
-window of phase B lies inside the refresh. Line ``PERF subch_hold_util_ddr5``: subchannel 1's
-figure in phase B must be at least its phase-A figure less 5 points (of 100 % of cycles). Also
-checked: no read reaches subchannel 0's devices and none of its reads is answered during window
-B; after the hold every held read is answered OKAY once, its data checked by the scoreboard.
-
 CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) as well
 (``dv/tests/top_tests.txt``). The four ``ddr5_perf_*`` tests share ``ard_test_ddr5_perf_base``
 (the window on ``ard_perf5_mon``, the device models' ACT, PRE, RD, WR and REF counts of the

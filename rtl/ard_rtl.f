@@ -55,12 +55,6 @@ rtl/arb/ard_arb_grant.sv
 rtl/arb/ard_arb_fwd.sv
 rtl/arb/ard_arb_excl.sv
 rtl/arb/ard_arb_opcred.sv
-rtl/arb/ard_arb_credit.sv
-rtl/arb/ard_arb_chfc.sv
-rtl/arb/ard_arb_gstage.sv
-rtl/arb/ard_arb_cmp.sv
-rtl/arb/ard_arb_dec.sv
-rtl/arb/ard_arb_hold.sv
 rtl/arb/ard_arb.sv
 rtl/queue/ard_queue_bank.sv
 rtl/queue/ard_queue_rowtag.sv

@@ -15,21 +15,12 @@ Files
 ===================  ===========================================================================
 module               function
 ===================  ===========================================================================
-``ard_arb``          structural: the sub-units below, the retire masks, the assertions that span
-                     sub-units
-``ard_arb_gstage``   grant stage: eligibility of the ports' requests by their channel's flow
-                     control, maintenance-write selection, payload multiplexers
-``ard_arb_grant``    effective QoS, aging, per-port bandwidth credits, round robin, grant
-``ard_arb_chfc``     flow control of one channel: write-queue and wait-slot credits, read-queue
-                     room, admission throttle (one instance per channel)
-``ard_arb_credit``   one credit counter (taken at the grant, returned at the decision or free)
+``ard_arb``          pipeline stages, bypass, decisions, hold and forward-pending vectors,
+                     routing to the channels, maintenance-write selection
 ``ard_arb_opcred``   write-buffer operation credits and outstanding operations of one channel
-``ard_arb_cmp``      compare and reduce stages: CAM, bypass, retire masks, idle bypass
+``ard_arb_grant``    effective QoS, aging, per-port bandwidth credits, round robin, grant
 ``ard_arb_cam``      compare of one line address against all read- and write-queue entries of
                      every channel
-``ard_arb_dec``      decide stage: decision, queue inserts, merges, write-buffer operations,
-                     snoop and completions, bypass of the completing request
-``ard_arb_hold``     hold and forward-pending vectors of the write entries
 ``ard_arb_fwd``      forward wait slots, forward issue, forwarding credits, outstanding forwards
                      (one instance per channel)
 ``ard_arb_excl``     exclusive monitor: entries, write clears, pass check, lock of a passing
@@ -45,11 +36,6 @@ Interfaces
   A write is accepted only while a write-buffer operation credit is free (see Credits).
 * Read queue: ``o_rq_ins_*`` is driven in the cycle of the insert, only while
   ``i_rq_alloc_ok`` is high, at ``i_rq_alloc_idx`` of the same cycle (combinational).
-  ``i_rq_count`` (the queue's valid entries, registered) and ``i_rq_rsv`` (the programmed
-  reservations, rsv_rmw + rsv_scrub) give the read queue's room to the grant (see "Channel
-  flow control").
-* Admission throttle: ``i_admit_hold[c]`` (the scheduler's, registered) keeps every line of
-  channel *c* out of the grant; it no longer gates the queues' ``alloc_ok``.
 * Write queue: ``o_wq_ins_*`` likewise with ``i_wq_alloc_ok`` / ``i_wq_alloc_idx``;
   ``o_wq_merge_*`` in the cycle of a merge; ``o_wq_hold`` and ``o_wq_fwd_pending`` are
   registered.
@@ -93,9 +79,8 @@ Four stages; every stage holds one request or a bubble; the stages behind the de
 advance together.
 
 ``G`` grant (cycle *g*)
-  ``ard_arb_grant`` picks one requester among those whose channel can take the line (see
-  "Channel flow control"); its payload is registered into the compare stage. Grants stop
-  while the compare stage cannot move on.
+  ``ard_arb_grant`` picks one requester; its payload is registered into the compare stage.
+  Grants stop while the compare stage cannot move on (stall, see Hazards).
 
 ``C`` compare (*g+1*)
   ``ard_arb_cam`` compares the line address with every valid read- and write-queue entry
@@ -140,13 +125,10 @@ write, otherwise                   new entry at ``i_wq_alloc_idx``: ``o_wq_ins_r
 =================================  ===========================================================
 
 "Forward committed" means held in a forward wait slot or sent and not yet done; reads still in
-the pipeline behind the write are younger and do not stop its merge.
-
-Stage D waits (and with it stages C, R and the grant)
-while a read insert finds ``i_rq_alloc_ok`` low, a new write entry finds ``i_wq_alloc_ok`` low,
-or a forward finds every wait slot full. Nothing accepted is dropped. The channel flow control
-of the grant makes the last two impossible (asserted, ``a_wr_no_wait`` and ``a_fwd_no_wait``
-of ``ard_arb_dec``) and the first one rare (see "Channel flow control").
+the pipeline behind the write are younger and do not stop its merge. Stage D stalls (and with it
+stages C, R and the grant) while a read insert finds ``i_rq_alloc_ok`` low, a new write entry
+finds ``i_wq_alloc_ok`` low, or a forward finds every wait slot full. Nothing accepted is
+dropped.
 
 Hold protocol
 =============
@@ -235,48 +217,6 @@ credit is taken at the grant (so stage D never waits for one) and returns with
 ``i_wb_op_done``. ``FWD_CREDITS`` forwarding credits: taken when a slot sends, returned with
 ``i_fwd_done``.
 
-Channel flow control
-====================
-
-A line is granted only when its channel can take it (``ard_arb_chfc``, one per channel), so
-that stage D does not wait and a full channel holds back only the requests that go to it; the
-other channel's requests keep being granted. A port request is eligible while the channel of
-its line has, for a read, ``rd_ok`` and, for a write, ``wr_ok``; a maintenance write likewise
-for its channel.
-
-* Write-queue entries: a credit counter (``ard_arb_credit``, ``WRQ_DEPTH`` credits), taken at
-  the grant of every write of the channel (port or maintenance), returned when the write
-  merges or is dropped in stage D and when a write-queue entry retires. Only the arbiter
-  inserts into the write queue, so the free credits equal the free entries less the channel's
-  writes in stages C, R and D (asserted exactly, ``a_wq_cred_count``); a new write entry
-  always finds ``i_wq_alloc_ok``.
-* Forward wait slots: a credit counter (``FWD_WAIT_SLOTS`` credits), taken at the grant of
-  every read of the channel (any read may forward), returned when the read is inserted into
-  the read queue instead (from stage C or D) and, for a read that entered a slot, when the
-  slot sends its forward (``o_fwd_valid``). Free credits = free slots less the channel's reads
-  in C, R and D less the slot that sent in the previous cycle (asserted, ``a_fwd_cred_count``).
-* Read-queue entries: the read queue also takes the channel's RMW and scrub reads, which the
-  arbiter does not see, so its room comes from the queue: a read is granted while
-  ``i_rq_count`` + ``i_rq_rsv`` + the channel's reads in stages C, R and D stay below
-  ``RDQ_DEPTH``. The taken reservations are counted twice (in the count and in the
-  programmed reservations), which makes the check conservative by the RMW and scrub reads
-  held. The read queue lets an RMW or scrub read whose own reservations are used up take an
-  unreserved entry while at least one more is free (``ard_rdq``); if more such reads arrive
-  while port reads of the channel are in flight than the reservations in use, stage D waits
-  for a read-queue entry, for both channels: the remaining head-of-line case (not seen in the
-  tests run, not excluded).
-* Write-buffer operations: ``wr_ok`` also needs an operation credit of the channel
-  (``ard_arb_opcred``).
-* Admission: ``i_admit_hold[c]`` keeps both kinds out of the grant. The throttle's limit may
-  then be passed by the lines already in stages C, R and D (at most three), as its page states.
-
-At one channel (both DDR4 configurations) this is the one channel's flow control: the queue
-room, wait slots and admission throttle are checked at the grant instead of in stage D; the
-one-grant-per-cycle rate and the idle bypass (insert in *g+1*) are unchanged. The credit
-counter (``ard_arb_credit``) is proved by SymbiYosys (``dv/formal/ard_arb_credit.sby``, depths
-8, 32 and 64: never below zero, never above the depth, free plus held credits equal the
-depth), and the same properties (``ard_arb_credit_props``) are bound into every simulation.
-
 QoS
 ===
 
@@ -301,16 +241,12 @@ Latency
 Timing
 ======
 
-Longest paths (estimates; the measured figures are in doc/units/synthesis.rst, which predate
-the channel flow control and the split): the grant (one 4-bit saturating add, an all-pairs
-5-bit compare over 8 requesters, the round robin) in parallel with the stall chain
+Longest paths (estimates; the measured figures are in doc/units/synthesis.rst): the grant (one 4-bit saturating add, an
+all-pairs 5-bit compare over 8 requesters, the round robin) in parallel with the stall chain
 ``i_wq_issued`` / ``i_*_alloc_ok`` -> decision -> ``advance`` -> grant enable -> ready and
-payload select; in front of the grant's eligibility, the channel flow control (a 7- or 8-bit
-sum of the read queue's count, the reservations and up to three stage bits, and a compare with
-the depth; the credit counters are registered); the compare stage (address fan-out to 128
-comparators, 32-bit equality, bypass multiplexer, OR into the hold and forward-pending
-vectors); the queue insert outputs, which are combinational from ``i_*_alloc_ok`` by the
-interface contract.
+payload select; the compare stage (address fan-out to 128 comparators, 32-bit equality, bypass
+multiplexer, OR into the hold and forward-pending vectors); the queue insert outputs, which are
+combinational from ``i_*_alloc_ok`` by the interface contract.
 
 Verification
 ============
@@ -339,34 +275,6 @@ also compares the port's exclusive-rule check with an implementation of the AXI 
 (``excl_rules``): every AxLEN of 0 to 31, AxSIZE, offset 0 to 255, burst type, with random
 AxCACHE, and 20,000 random bursts.
 
-Channel flow control and the split: verification
--------------------------------------------------
-
-The bench parts for the channel flow control were added to ``dv/unit/arb`` together with the
-RTL, by its designer (not by another member): the read queue's ``alloc_ok`` keeps its random
-refusals (they now model an entry taken by an RMW or scrub read, the case in which stage D may
-still wait); the write queue offers every free entry (only the arbiter inserts there, so a
-refusal cannot happen); ``i_admit_hold`` is high at random in the same proportion;
-``i_rq_count`` is the read-queue model's valid count and ``i_rq_rsv`` is the seed modulo 3.
-Checked on every grant: the line's channel is not under its admission hold, and the read
-queue's valid entries plus the reservations stay below the depth. At two channels
-(``unit.arb_ch2``) the admission of channel 0 is held for 1,500 cycles from cycle 3,000 (ports
-1 to 3 send only lines of channel 1 from 300 cycles before the window, so that a port's
-in-order requests do not wait behind a line of the held channel): no line of channel 0 may be
-granted in the window, and channel 1 must get at least one grant per 8 cycles of it. In the
-RTL, the assertions ``a_wq_cred_count`` and ``a_fwd_cred_count`` compare the credit counters
-exactly with the queue and slot state, ``a_wr_no_wait`` and ``a_fwd_no_wait`` check that stage
-D never waits for a write-queue entry or a wait slot, ``a_gnt_ch_ok`` that every grant had its
-channel's condition, and the bound ``ard_arb_credit_props`` the proved counter properties.
-
-Runs (tree ``3aac91b``, through the machine's slot tool, ``dv/run_tests.py --build build --jobs
-2 --build-jobs 2 --tier full --only <name>``): ``unit.arb`` seeds 1 to 8 and ``unit.arb_ch2``
-seeds 1 to 8 pass (at two channels channel 1 took 852 to 1,105 grants in the 1,500-cycle hold
-window, channel 0 none); ``unit.excl`` seeds 1 to 4 pass; ``sby -f ard_arb_credit.sby`` proves
-all three tasks (depths 8, 32, 64); ``verilator --lint-only -Wall`` passes on server-ddr5,
-server-rdimm and automotive-x8. The unit logs are not compared with those of the tree before
-(the grant conditions changed, so the grant sequences differ).
-
 Channels (server-ddr5)
 ======================
 
@@ -391,8 +299,8 @@ element, bit for bit the interface and the behaviour of before.
 * One pipeline, one grant per cycle for both channels: the grant order stays the memory order
   over all lines. A read-queue or write-queue insert waits for ``i_rq_alloc_ok`` /
   ``i_wq_alloc_ok`` of its own channel, a forwarded read for a wait slot of its own channel.
-  A line is granted only when its channel can take it ("Channel flow control"), so a full
-  queue or wait-slot set of one subchannel holds back only that subchannel's requests.
+  While stage D waits, the pipeline stalls for both channels (a full queue of one subchannel
+  holds back the requests of the other; see "Not yet built or weak").
 * CAM: the compare covers the entries of both channels side by side (entry *i* of channel *c*
   is element ``c * depth + i`` of the hit, candidate, hold and forward vectors). Each entry of
   channel *c* holds channel-select bit *c* (asserted), so a same-line conflict can only lie within
@@ -405,9 +313,9 @@ element, bit for bit the interface and the behaviour of before.
   ``ard_arb_fwd`` with its wait slots and ``FWD_CREDITS`` per channel); a write merges into an
   entry of its own channel's write queue. Hazard (wait) vectors go to the write queue of the
   line's channel and name only its entries.
-* Credits: ``WBUF_OP_CREDITS`` operation credits, write-queue and wait-slot credits and the
-  read-queue room per channel; a request is eligible only while its channel can take it, so a
-  channel without room does not stop the requests of the other.
+* Credits: ``WBUF_OP_CREDITS`` operation credits per channel (``ard_arb_opcred``); a port write
+  is eligible only while its channel has a free credit, so a channel without credits does not
+  stop the writes of the other.
 * Maintenance writes: one requester per channel (that channel's scrub unit and ECC
   initialization fill; the line address must be of that channel, asserted). A maintenance write
   is urgent when its channel holds the ports or when it has waited ``2**MW_AGE_W - 1`` cycles;
@@ -462,11 +370,13 @@ operation).
 Not yet built or weak
 =====================
 
-* Two channels: stage D can still wait for a read-queue entry, for both channels, in the case
-  that "Channel flow control" states (RMW or scrub reads beyond their reservations while port
-  reads of the channel are in flight). The maintenance-write selection between two channels is
-  not exercised by the unit benches (``unit.arb_ch2`` ties the maintenance writes off).
-  ``ard_arb`` at two channels is not synthesized.
+* Two channels: a full queue or full forward slots of one channel stall the shared pipeline
+  for both (the grant does not look at the channels' queue room); the second reorder-buffer
+  write port of the ports, per-channel counter events and the server-ddr5 top level are not
+  built (``ard_ddrc`` still stops unless ``NUM_CH`` is 1). The two-channel arbiter runs only in
+  ``unit.arb_ch2``; ``ard_arb`` at two channels is not synthesized. The maintenance-write
+  selection between two channels is not exercised by any bench (``unit.arb_ch2`` ties the
+  maintenance writes off).
 
 * Exclusive accesses and secure regions: ``excl`` (seeds 1, 2) and ``sec`` pass on both
   configurations and ``unit.excl`` (seeds 1 to 4) passes, in the clean-clone ``bash .ci/run`` of

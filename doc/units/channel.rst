@@ -72,10 +72,9 @@ registers                              in: ``i_cfg`` (all settings), the unit re
                                        pulses (``o_irq_alert``, ``o_irq_cim``,
                                        ``o_irq_scrub_done``, ``o_irq_ecc_init_done``)
 arbiter to read queue                  out: CAM view (``o_rq_valid``, ``o_rq_addr``), free
-                                       entry (``o_rq_alloc_ok``, ``o_rq_alloc_idx``), valid
-                                       entries (``o_rq_count``), the scheduler's admission
-                                       hold ``o_admit_hold``, retire; in: insert
-                                       (``i_rq_ins_*``)
+                                       entry (``o_rq_alloc_ok``, ``o_rq_alloc_idx``), the
+                                       scheduler's admission hold ``o_admit_hold``, retire;
+                                       in: insert (``i_rq_ins_*``)
 arbiter to write queue                 out: CAM view (valid, address, issued, youngest,
                                        whole), free entry, retire; in: insert with its
                                        hazard masks, supersede, merge, hold, forwarding
@@ -129,12 +128,6 @@ units do with the elements:
   its queue, write-buffer, forwarding and maintenance-write interfaces, the port hold, the
   write completions and the write snoop take the whole arrays; each line goes to the channel of
   its channel-select bit (bit 31 of the controller line address, ``CH_SEL_BIT``).
-  Head-of-line blocking: the arbiter grants a line only when its channel can take it (its
-  write-queue and wait-slot credits, the read queue's room from ``o_rq_count`` and the
-  reservations, the admission hold ``o_admit_hold``, which reaches the arbiter's grant and no
-  longer masks ``o_rq_alloc_ok`` / ``o_wq_alloc_ok``), so a full or held channel holds back
-  only its own lines (``doc/units/arb.rst``, "Channel flow control"; the one case left is
-  stated there).
 * Scrub write counting: the scrub unit of channel *c* takes ``port_wr_grant[c]``, the port
   writes granted in that cycle whose line has channel-select bit *c*, so that it counts the
   writes in flight to its own channel's queues (one channel: every port write, as before).

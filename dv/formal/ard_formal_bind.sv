@@ -30,8 +30,3 @@ bind ard_cim_hist ard_cim_hist_props u_cim_hist_props (.*);
 
 bind ard_refresh_rank ard_refresh_rank_props u_refresh_rank_props (.*);
 
-
-bind ard_arb_credit ard_arb_credit_props #(
-  .DEPTH(DEPTH),
-  .CNT_W(CNT_W)
-) u_arb_credit_props (.*);

@@ -10,5 +10,4 @@ dv/formal/ard_sched_props.sv
 dv/formal/ard_rdret_hold_props.sv
 dv/formal/ard_cim_hist_props.sv
 dv/formal/ard_refresh_rank_props.sv
-dv/formal/ard_arb_credit_props.sv
 dv/formal/ard_formal_bind.sv

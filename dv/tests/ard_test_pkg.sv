@@ -117,7 +117,6 @@ package ard_test_pkg;
   `include "ard_starve5_mon.svh"
   `include "ard_test_ddr5_perf_starve.svh"
   `include "ard_test_ddr5_rd_order.svh"
-  `include "ard_test_ddr5_subch_hold.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -175,10 +174,6 @@ package ard_test_pkg;
       end
       "ddr5_rd_order": begin
         ard_test_ddr5_rd_order t = new(env, name, seed);
-        return t;
-      end
-      "ddr5_subch_hold": begin
-        ard_test_ddr5_subch_hold t = new(env, name, seed);
         return t;
       end
       "clocks": begin

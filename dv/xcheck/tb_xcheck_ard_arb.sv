@@ -96,7 +96,6 @@ module tb_xcheck_ard_arb;
     .i_clk                   (clk),
     .i_rst_n                 (rst_n),
     .i_qos                   ({QOS_CFG_W{1'b0}}),
-    .i_admit_hold            (1'b0),
     // Read line requests
     .i_rd_valid              ({NP{1'b0}}),
     .o_rd_ready              (rd_ready),
@@ -139,8 +138,6 @@ module tb_xcheck_ard_arb;
     .i_rq_valid              ({RQD{1'b0}}),
     .i_rq_addr               ({RQD * LA_W{dx}}),
     .i_rq_alloc_ok           (1'b1),
-    .i_rq_count              ({(IDX_W + 1) {1'b0}}),
-    .i_rq_rsv                (5'd0),
     .i_rq_alloc_idx          ({IDX_W{1'b0}}),
     .o_rq_ins_valid          (rq_ins_valid),
     .o_rq_ins_addr           (rq_ins_addr),

@@ -21,7 +21,6 @@ module ard_arb_fwd
   input  logic [     CFG.PORT_W-1:0] i_ins_port,
   input  logic [     CFG.SLOT_W-1:0] i_ins_slot,
   output logic                       o_full,
-  output logic [     WAIT_SLOTS-1:0] o_slot_vld,  // slots in use (registered)
   // State of the write entries
   input  logic [  CFG.WRQ_DEPTH-1:0] i_wq_whole,
   input  logic [  CFG.WRQ_DEPTH-1:0] i_op_busy,   // a write-buffer operation is outstanding
@@ -66,8 +65,7 @@ module ard_arb_fwd
   logic                                    pick;
   logic [CRED_W-1:0]                       cred_r;
 
-  assign o_full     = &slot_vld_r;
-  assign o_slot_vld = slot_vld_r;
+  assign o_full = &slot_vld_r;
 
   ard_ffs #(
     .N(WAIT_SLOTS)

@@ -46,7 +46,6 @@ module ard_channel
   output line_addr_t [CFG.RDQ_DEPTH-1:0]           o_rq_addr,
   output logic                                     o_rq_alloc_ok,
   output logic [CFG.RQ_IDX_W-1:0]                  o_rq_alloc_idx,
-  output logic [CFG.RQ_IDX_W:0]                    o_rq_count,  // valid entries (arbiter credits)
   output logic                                     o_admit_hold,  // scheduler's admission throttle
   input  logic                                     i_rq_ins_valid,
   input  line_addr_t                               i_rq_ins_addr,
@@ -1211,7 +1210,6 @@ module ard_channel
   assign o_rq_addr = rq_addr;
   assign o_rq_alloc_ok = rq_alloc_ok;
   assign o_rq_alloc_idx = rq_alloc_idx;
-  assign o_rq_count = rq_count;
   assign o_admit_hold = admit_hold;
   assign o_rq_retire_valid = rq_retire_valid;
   assign o_rq_retire_idx = rq_retire_idx;

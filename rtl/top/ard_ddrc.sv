@@ -434,7 +434,6 @@ module ard_ddrc
   logic [NCH-1:0][RD-1:0]                rq_valid;
   line_addr_t [NCH-1:0][RD-1:0]          rq_addr;
   logic [NCH-1:0]                        rq_alloc_ok;
-  logic [NCH-1:0][CFG.RQ_IDX_W:0]        rq_count;
   logic [NCH-1:0][CFG.RQ_IDX_W-1:0]      rq_alloc_idx;
   logic [NCH-1:0]                        rq_ins_valid;
   line_addr_t [NCH-1:0]                  rq_ins_addr;
@@ -508,7 +507,6 @@ module ard_ddrc
     .i_clk                    (i_clk),
     .i_rst_n                  (be_rst_n),
     .i_qos                    (cfg.qos),
-    .i_admit_hold             (admit_hold),
     .i_rd_valid               (rd_req_valid),
     .o_rd_ready               (rd_req_ready),
     .i_rd_addr                (rd_req_addr),
@@ -546,9 +544,7 @@ module ard_ddrc
     .o_wr_snoop_addr          (wr_snoop_addr),
     .i_rq_valid               (rq_valid),
     .i_rq_addr                (rq_addr),
-    .i_rq_alloc_ok            (rq_alloc_ok),
-    .i_rq_count               (rq_count),
-    .i_rq_rsv                 (5'(cfg.sched.rsv_rmw) + 5'(cfg.sched.rsv_scrub)),
+    .i_rq_alloc_ok            (rq_alloc_ok & ~admit_hold),
     .i_rq_alloc_idx           (rq_alloc_idx),
     .o_rq_ins_valid           (rq_ins_valid),
     .o_rq_ins_addr            (rq_ins_addr),
@@ -563,7 +559,7 @@ module ard_ddrc
     .i_wq_issued              (wq_issued),
     .i_wq_youngest            (wq_youngest),
     .i_wq_whole               (wq_whole),
-    .i_wq_alloc_ok            (wq_alloc_ok),
+    .i_wq_alloc_ok            (wq_alloc_ok & ~admit_hold),
     .i_wq_alloc_idx           (wq_alloc_idx),
     .o_wq_ins_valid           (wq_ins_valid),
     .o_wq_ins_addr            (wq_ins_addr),
@@ -704,7 +700,6 @@ module ard_ddrc
       .o_rq_valid               (rq_valid[c]),
       .o_rq_addr                (rq_addr[c]),
       .o_rq_alloc_ok            (rq_alloc_ok[c]),
-      .o_rq_count               (rq_count[c]),
       .o_rq_alloc_idx           (rq_alloc_idx[c]),
       .o_admit_hold             (admit_hold[c]),
       .i_rq_ins_valid           (rq_ins_valid[c]),

@@ -41,10 +41,6 @@ module arb_env
   localparam int unsigned SUBCH_BIT = CH_SEL_BIT;  // line-address bit of the channel
   localparam int unsigned HOT_LINES = 6;
   localparam int unsigned COLD_LINES = 26;
-  // Channel hold window (two channels): the admission throttle of channel 0 is held for
-  // HOLD_CYCLES; the other channel's lines must keep being granted meanwhile, channel 0's none.
-  localparam int unsigned HOLD_START = 3000;
-  localparam int unsigned HOLD_CYCLES = 1500;
 
   typedef logic [LW-1:0] line_t;
   typedef logic [LB-1:0] mask_t;
@@ -71,9 +67,6 @@ module arb_env
   logic       [NCH-1:0][RD-1:0]               rq_valid;
   line_addr_t [NCH-1:0][RD-1:0]               rq_addr;
   logic       [NCH-1:0]                       rq_alloc_ok;
-  logic       [NCH-1:0][CFG.RQ_IDX_W:0]       rq_count;
-  logic       [NCH-1:0]                       admit_hold;
-  logic       [4:0]                           rq_rsv;
   logic       [NCH-1:0][CFG.RQ_IDX_W-1:0]     rq_alloc_idx;
   logic       [NCH-1:0]                       rq_ins_valid;
   line_addr_t [NCH-1:0]                       rq_ins_addr;
@@ -129,7 +122,6 @@ module arb_env
     .i_clk                   (i_clk),
     .i_rst_n                 (i_rst_n),
     .i_qos                   (qos),
-    .i_admit_hold            (admit_hold),
     .i_rd_valid              (rd_valid),
     .o_rd_ready              (rd_ready),
     .i_rd_addr               (rd_addr),
@@ -167,8 +159,6 @@ module arb_env
     .i_rq_valid              (rq_valid),
     .i_rq_addr               (rq_addr),
     .i_rq_alloc_ok           (rq_alloc_ok),
-    .i_rq_count              (rq_count),
-    .i_rq_rsv                (rq_rsv),
     .i_rq_alloc_idx          (rq_alloc_idx),
     .o_rq_ins_valid          (rq_ins_valid),
     .o_rq_ins_addr           (rq_ins_addr),
@@ -316,25 +306,14 @@ module arb_env
     return p;
   endfunction
 
-  // Around the hold window (two channels) the ports other than port 0 send lines of channel 1
-  // only, so that their requests do not wait behind a line of the held channel (a port's
-  // requests are granted in order).
-  function automatic logic [31:0] pick_line(int p);
-    logic [31:0] l;
-    if ($urandom_range(0, 99) < 85) l = lines[$urandom_range(0, HOT_LINES-1)];
-    else l = lines[HOT_LINES+$urandom_range(0, COLD_LINES-1)];
-    if ((NCH > 1) && (p != 0) && (cyc + 300 >= HOLD_START) && (cyc < HOLD_START + HOLD_CYCLES))
-      l[SUBCH_BIT] = 1'b1;
-    return l;
+  function automatic logic [31:0] pick_line();
+    if ($urandom_range(0, 99) < 85) return lines[$urandom_range(0, HOT_LINES-1)];
+    return lines[HOT_LINES+$urandom_range(0, COLD_LINES-1)];
   endfunction
 
   // Channel of a line: the subchannel bit with two channels, else 0.
   function automatic int ch_of(logic [31:0] a);
     return (NCH > 1) ? int'(a[SUBCH_BIT]) : 0;
-  endfunction
-
-  function automatic bit in_hold_window();
-    return (NCH > 1) && (cyc >= HOLD_START) && (cyc < HOLD_START + HOLD_CYCLES);
   endfunction
 
   function automatic int free_slot(int p);
@@ -354,7 +333,6 @@ module arb_env
   int wr_pct;
   int partial_pct;
   int alloc_pct;
-  int n_hold_gnt[NCH];  // grants per channel inside the window
 
   initial begin
     line_addr_t la;
@@ -367,9 +345,6 @@ module arb_env
     wr_pct = (mix == 1) ? 10 : (mix == 2) ? 50 : 30;
     partial_pct = (mix == 2) ? 70 : 35;
     alloc_pct = (mix == 3) ? 60 : 90;
-    // Reserved read-queue entries (RMW and scrub reads, which this bench does not send): the
-    // arbiter must leave them free.
-    rq_rsv = 5'(seed % 3);
     qos = csr_cfg_default(CFG).qos;
     if (mix == 3) begin
       qos.credit_en = 1'b1;
@@ -454,9 +429,6 @@ module arb_env
     wr_poison = '0;
     rq_alloc_ok = '0;
     rq_alloc_idx = '0;
-    rq_count = '0;
-    admit_hold = '0;
-    for (int c = 0; c < NCH; c++) n_hold_gnt[c] = 0;
     wq_alloc_ok = '0;
     wq_alloc_idx = '0;
     rq_retire_valid = '0;
@@ -639,23 +611,17 @@ module arb_env
         n_rmw++;
       end
     end
-    // Allocation views. Read queue: random refusals model an entry taken by an RMW or scrub
-    // read of the channel (which the arbiter cannot see coming); write queue: every free entry
-    // is offered (only the arbiter inserts there). The admission throttle is held at random in
-    // the same proportion, and for the whole hold window on channel 0 with two channels.
+    // Allocation views (random refusals model a full or reserved queue).
     cand.delete();
     for (int i = 0; i < RD; i++) cand.push_back(!rq_v[c][i]);
     k = pick_random(cand);
     rq_alloc_ok[c] = (k >= 0) && ($urandom_range(0, 99) < alloc_pct);
     rq_alloc_idx[c] = (k >= 0) ? CFG.RQ_IDX_W'(k) : '0;
-    rq_count[c] = '0;
-    for (int i = 0; i < RD; i++) rq_count[c] += (CFG.RQ_IDX_W + 1)'(rq_v[c][i]);
     cand.delete();
     for (int i = 0; i < WD; i++) cand.push_back(!wq_v[c][i]);
     k = pick_random(cand);
-    wq_alloc_ok[c] = (k >= 0);
+    wq_alloc_ok[c] = (k >= 0) && ($urandom_range(0, 99) < alloc_pct);
     wq_alloc_idx[c] = (k >= 0) ? CFG.WQ_IDX_W'(k) : '0;
-    admit_hold[c] = ($urandom_range(0, 99) >= alloc_pct) || (in_hold_window() && (c == 0));
   endtask
 
   // The channels' models, then the port requests.
@@ -670,7 +636,7 @@ module arb_env
         s = free_slot(p);
         if (s >= 0) begin
           line_addr_t la;
-          la = line_addr_t'(pick_line(p));
+          la = line_addr_t'(pick_line());
           slots[p][s].busy = 1;
           slots[p][s].addr = la;
           rd_valid[p] = 1'b1;
@@ -688,7 +654,7 @@ module arb_env
         line_addr_t la;
         line_t d;
         mask_t m;
-        la = line_addr_t'(pick_line(p));
+        la = line_addr_t'(pick_line());
         d = rand_line();
         m = '1;
         if ($urandom_range(0, 99) < partial_pct) begin
@@ -931,7 +897,6 @@ module arb_env
           n_fast_chk++;
         end
         if (!rd_valid[p]) fail($sformatf("read ready without a request on port %0d", p));
-        check_grant_ch(ch_of(rd_addr[p]), 1'b0);
         slots[p][rd_slot[p]].exp = ref_mem[rd_addr[p]];
         rd_taken[p] = 1'b1;
         n_rd_gnt++;
@@ -939,7 +904,6 @@ module arb_env
       end
       if (wr_ready[p]) begin
         if (!wr_valid[p]) fail($sformatf("write ready without a request on port %0d", p));
-        check_grant_ch(ch_of(wr_addr[p]), 1'b1);
         ref_mem[wr_addr[p]] = merge_bytes(ref_mem[wr_addr[p]], wr_data[p], wr_mask[p]);
         wr_taken[p] = 1'b1;
         n_wr_gnt++;
@@ -985,18 +949,6 @@ module arb_env
     end
   endtask
 
-  // A granted line's channel must not be held by its admission throttle, and a granted read
-  // must leave the read queue's reserved entries free: valid entries + reservations + the reads
-  // granted to the channel and not yet inserted or forwarded (at most the three pipeline
-  // stages behind the grant) stay below the depth, so here: count + reservations < depth.
-  function automatic void check_grant_ch(int c, bit is_wr);
-    if (admit_hold[c]) fail($sformatf("ch%0d: line granted while its admission is held", c));
-    if (!is_wr && (int'(rq_count[c]) + int'(rq_rsv) >= RD)) begin
-      fail($sformatf("ch%0d: read granted into a full or reserved read queue", c));
-    end
-    if (in_hold_window()) n_hold_gnt[c]++;
-  endfunction
-
   function automatic bit all_idle();
     bit idle;
     idle = (rd_valid == '0) && (wr_valid == '0);
@@ -1028,17 +980,6 @@ module arb_env
           fail($sformatf("traffic did not exercise inserts, merges and forwards in channel %0d", c
                ));
         end
-      end
-    end
-    // Hold window: channel 1 keeps its grants while channel 0 is held (before per-channel flow
-    // control, stage D stalled both channels behind a line of the held one). The bound: at
-    // least one grant per 8 cycles of the window, far below the traffic's offered rate.
-    if (NCH > 1) begin
-      $display("[%s] hold window of %0d cycles: grants channel 0 %0d, channel 1 %0d", NAME,
-               HOLD_CYCLES, n_hold_gnt[0], n_hold_gnt[NCH-1]);
-      if (n_hold_gnt[0] != 0) fail("channel 0 granted lines during its hold window");
-      if (n_hold_gnt[NCH-1] < int'(HOLD_CYCLES / 8)) begin
-        fail("channel 1 starved while channel 0 was held");
       end
     end
     if (n_rd_ret != n_rd_gnt) fail("not every granted read returned exactly once");
