@@ -135,9 +135,10 @@ Weaknesses found by reasoning
 * The monitor's MPR mode checks neither tCCD_L between MPR reads of pages 1 to 3 nor the 1x
   refresh mode that the standard requires for a REF in MPR mode; an initialization-list step
   that writes MR3 with A2 = 1 is not refused (a software MRS of it is).
-* Arbiter: stage D can still wait for a read-queue entry, for both channels, when RMW or scrub
-  reads beyond their reservations take unreserved entries while port reads of the channel are
-  in flight (``doc/units/arb.rst``, "Channel flow control"); not seen in the runs.
+* server-ddr5: a full queue of one subchannel stalls the arbiter's shared grant pipeline for
+  both (head-of-line blocking; ``doc/units/channel.rst``). Per-channel credits at the grant were
+  built and failed the automotive-x8 ``par_err`` test (a read answered SLVERR on a clean line),
+  so they are not in this tree.
 * Port watchdog: a response behind the head of the B or R FIFO is not timed alone, so a master
   that takes at least one response per limit is not reported (``doc/units/safety.rst``).
 * Exclusive access: a read of another port between the lines of a passing multi-line exclusive

@@ -35,12 +35,9 @@ subchannels (server-ddr5) is partly built for the next release.
   and rank XOR hashing, DECERR outside the mapped window; byte parity carried end to end to the
   encoder; reorder buffer, same-ID order; per-transaction watchdogs; AxLOCK exclusive access;
   secure regions (8 / 4 of 4 KB, AxPROT[1], port masks, lock until reset).
-- **Collision and QoS arbiter** (`ard_arb` and its sub-units): one grant per cycle by AxQOS,
-  aging and per-port credits; a line is granted only when its channel can take it (write-queue
-  and forward-slot credits, read-queue room, the admission throttle, per channel), so a held
-  subchannel does not block the other; CAM over both queues: read-after-write forwarding,
-  same-line write merging; maintenance writes for scrub and ECC fill; the global exclusive
-  monitor in grant order.
+- **Collision and QoS arbiter** (`ard_arb`): one grant per cycle by AxQOS, aging and per-port
+  credits; CAM over both queues: read-after-write forwarding, same-line write merging;
+  maintenance writes for scrub and ECC fill; the global exclusive monitor in grant order.
 - **Queues** (`ard_rdq`, `ard_wrq`): 64 + 64 entries (8 + 8; 32 + 32 per subchannel at
   server-ddr5) with row-hit tags, age matrices, write watermarks, reserved entries for RMW and
   scrub reads, starvation counters that pause while the entry's rank refreshes.
