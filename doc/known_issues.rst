@@ -31,7 +31,9 @@ test`` (the CI tier) does not hold and ``make regress`` does.
 * ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5, 184 cycles (reads
   163, writes 184) against 160 (tree ``63fe2c9``); a starved miss behind a write's recovery
   takes about 40 cycles at DDR5, more than the 32-cycle margin; not analysed further.
-* ``unit.sched.s1`` to ``unit.sched.s4`` and ``unit.sched5.s1`` to ``unit.sched5.s8``: the
+* ``unit.sched.s1``, ``unit.sched.s2``, ``unit.sched.s3``, ``unit.sched.s4``, ``unit.sched5.s1``,
+  ``unit.sched5.s2``, ``unit.sched5.s3``, ``unit.sched5.s4``, ``unit.sched5.s5``,
+  ``unit.sched5.s6``, ``unit.sched5.s7`` and ``unit.sched5.s8``: the
   scheduler bench's starvation bound is now the cap plus 32 cycles (the specification's
   margin), with two new cases (a starved read and a starved write of one bank on different
   rows; a queue held at the admission limit with row misses to one bank); the bound is missed
