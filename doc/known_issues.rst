@@ -106,6 +106,12 @@ server-ddr5 is the next release's configuration; these parts of it are not built
 Weaknesses found by reasoning
 -----------------------------
 
+* Scheduler priority: starved entries are taken urgent first (AxQOS 8..15), then oldest, where
+  the architecture page orders starved entries by age alone; with the age order alone the
+  bank-owner scheduler failed the server-rdimm ``qos`` test (most entries starve under its
+  saturating load, and AxQOS then lost its effect), so a non-urgent starved entry can wait
+  behind younger urgent starved ones (``doc/units/sched.rst``, "Priority and selection").
+
 * Monitor, 2x / 4x refresh rule: its REF count follows the commands it lets pass, so a REF that
   the DRAM ignored after a CA parity error and the recovery re-issued is counted twice, and a
   later self-refresh exit can ask for extra REFs that the DRAM does not need (an ACT after it
