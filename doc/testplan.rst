@@ -1947,6 +1947,22 @@ coverage``) of tree ``de7e37d`` was started after that CI tier run, in the same 
 19``, ``JOBS=2``), and stopped before its first build ended, to give the host to the clean-clone
 CI run above: no result of ``make regress`` is recorded for this tree.
 
+Clean-clone ``bash .ci/run`` of the integration tree ``52dc872`` (empty HOME, ``JOBS=8``, the
+8-core host shared with one layout, one synthesis and test builds): elab and formal passed; lint
+failed on the Verible format of three files of the arbiter's per-channel credits; test: 252
+runs, 240 passed, 12 failed: the 8 listed then, and ``qos`` (server-rdimm), ``cim_block_dep``
+(server-rdimm), ``par_err`` (automotive-x8) and ``ddr5_subch_hold`` (server-ddr5) unexpectedly.
+``par_err`` failed on a tree with the arbiter's per-channel credits alone and passed without
+them, ``cim_block_dep`` passed without them, and ``ddr5_subch_hold`` is their own test, so the
+credits were taken out of the tree (``doc/known_issues.rst``); ``qos`` failed with the bank-owner
+scheduler (a tree with the scheduler change alone failed it too), which led to the urgent-first
+order among starved entries (``doc/units/sched.rst``, "Priority and selection"). CPU: lint 418
+s, test 11,093 (builds 6,799: server-ddr5 1,868, server-rdimm 1,650, ``unit_sched`` 796,
+automotive-x8 481, ``unit_cim`` 407), elab 366, formal 187; in all 12,064 CPU s and 3,702 s of
+wall time, at least 101 minutes on 2 cores by CPU time (within the 120-minute limit; the aim of
+about 9,000 CPU s is missed); the runner's estimate for the test stage on 8 idle cores 22.9
+minutes.
+
 Record moved from the README
 ----------------------------
 
