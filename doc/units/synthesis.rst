@@ -1474,6 +1474,23 @@ runs. Figures from each unit's ``summary.txt`` (columns as in the table above):
      - +1174.8
      - +34.4
      - ok
+   * - ard_errlog
+     - ``45af7dc``, ``make pnr UNIT=ard_errlog ARD_UTIL=40 PNR_CORES=4``
+     - n/r
+     - 5,733
+     - 861, 43
+     - 0
+     - 0
+     - +713.1
+     - +94.7
+     - +1102.1
+     - +47.0
+     - ok
+
+ard_errlog: started 15:41 UTC, ended 16:49 (in the queue after ard_refresh, after a synthesis
+window; detailed routing at a peak of 3.9 GB resident, with the host's memory at its limit for
+part of the run; the earlier attempts ended by the out-of-memory killer are above). *n/r*: the
+cell count after the flow's synthesis step was not read into this page.
 
 ard_refresh: started 14:19 UTC, ended 14:48 (the flow's steps 1,653 s; detailed routing 1,283 s
 at a peak of 3.8 GB, six iterations with 1,390, 160, 74, 1, 1 and 0 violations); die 47.6 x
@@ -1487,10 +1504,10 @@ section "Start from X"): all 11 control outputs known for 2,000 cycles after res
 without reset 8 of 11 unknown: passed.
 
 Laid out with status ``ok`` so far: ard_timing (without the later checks), ard_safety,
-ard_dfi_cmd, ard_scrub and ard_refresh, each from the tree named in its row. Not laid out (no
-figure): ard_errlog, ard_dfi_seq, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim,
-ard_wrpath, ard_rdret, ard_port (ard_errlog and ard_dfi_seq have the best figures of their
-earlier attempts above). The queue of ``45af7dc`` holds ard_errlog, ard_dfi_seq, ard_regs,
+ard_dfi_cmd, ard_scrub, ard_refresh and ard_errlog, each from the tree named in its row. Not
+laid out (no figure): ard_dfi_seq, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim,
+ard_wrpath, ard_rdret, ard_port (ard_dfi_seq has the best figures of its earlier attempts
+above). The queue of ``45af7dc`` held ard_errlog, ard_dfi_seq, ard_regs,
 ard_arb, ard_rdq, ard_wrq, ard_sched and ard_cim in that order, each at the default 40 %;
 ard_wrpath, ard_rdret and ard_port are not in it. Layouts run one at a time on the shared
 host, and a unit of 2,000 to 5,000 cells took 27 to 99 minutes, so the units are taken
