@@ -61,9 +61,9 @@ Missed targets
   full list) have not been measured in one whole run. CI's 30 minutes on an idle 8-core host
   are not shown either: every run so far shared its host (``doc/testplan.rst``, "CI and
   regression").
-* Release layout: ``make pnr`` has laid out 5 of the 16 automotive-x8 units with status ok
-  (``ard_timing``, ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``, ``ard_refresh``); the
-  other 11 have no routed figure, so routing, DRC and post-route slack of the configuration
+* Release layout: ``make pnr`` has laid out 6 of the 16 automotive-x8 units with status ok
+  (``ard_timing``, ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``, ``ard_refresh``,
+  ``ard_errlog``); the other 10 have no routed figure, so routing, DRC and post-route slack of the configuration
   are not shown and the release check does not pass
   (``doc/units/synthesis.rst``, "Layout (make pnr)").
 

@@ -208,8 +208,9 @@ top level and the DDR5 channel have not been synthesized.
 
 `doc/known_issues.rst` is the one list: failing tests (each entry of
 `dv/tests/known_issues.txt`), missed targets, features not built, weaknesses found by
-reasoning, and checks not run, a line and a reason each. In short: the starvation bound at
-server-rdimm (286 cycles against 160) and the server-ddr5 sequential-read figure are missed;
-server-ddr5 lacks same-bank refresh, RFM, power-down, self-refresh, ZQ calibration, MRR and
-write CRC; coverage has not been measured on the whole suite; the release layout is not
-complete (4 of 16 units routed) and `make gls` has no result.
+reasoning, and checks not run, a line and a reason each. In short: the starvation bound is
+missed at server-rdimm and server-ddr5 (the scheduler benches check the cap plus 32 cycles and
+miss it); the 2:1 read/write figure at server-ddr5 is missed; server-ddr5 lacks same-bank
+refresh, RFM, power-down, self-refresh, ZQ calibration, MRR and write CRC; coverage has not been
+measured on the whole suite; the release layout is not complete (6 of 16 units routed) and
+`make gls` has no result, so release 1.0 waits.
