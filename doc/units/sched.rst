@@ -175,16 +175,14 @@ Priority and selection
 
 An entry is *aged* when its wait is above ``starve_prep`` (the queues' ``o_prep``, reset 96)
 or it is starved (wait above ``starve_cap``). Within a queue, across the banks' candidates, both
-picks take starved and urgent entries (AxQOS 8..15) oldest first, then the other starved
-entries oldest first, then urgent entries, then aged entries, then the oldest: an entry about to
-starve that is not urgent gets its row and column commands ahead of younger entries that are not
-urgent either, so fewer entries reach the cap. Urgency orders the starved entries and stays above
-the aged class because under a saturating load most entries pass ``starve_prep`` and the cap:
-with the aged class above the urgent one (the first form measured) the server-rdimm ``qos`` test
-failed (port 0 at AxQOS 15 got 5,543 lines, port 1 at AxQOS 0 5,571, tree ``634c5a8``), and with
-urgency below the starved class alone it still failed (5,601 against 5,616). The class tests are
-OR trees side by side; only the selection among them is a priority multiplexer before the age
-pick.
+picks take starved entries oldest first, then urgent QoS (AxQOS 8..15) oldest first, then aged
+entries oldest first, then the oldest: an entry about to starve that is not urgent gets its row
+and column commands ahead of younger entries that are not urgent either, so fewer entries reach
+the cap. The aged class stays below the urgent one: with it above (the first form measured), the
+server-rdimm ``qos`` test failed, since under its load most entries pass ``starve_prep`` and the
+aged class then overrode AxQOS (port 0 at AxQOS 15 got 5,543 lines, port 1 at AxQOS 0 5,571, on
+the tree of ``634c5a8``). The three class tests are OR trees side by side; only the selection
+among them is a priority multiplexer before the age pick.
 Within a bank the candidates are its oldest hit and its oldest miss, so a younger urgent entry
 does not pass an older one of its bank and kind (the oldest is the longest waiting and the first
 to be aged or starved); QoS urgency orders the banks. Column commands are always row hits, so
