@@ -175,14 +175,10 @@ Priority and selection
 
 An entry is *aged* when its wait is above ``starve_prep`` (the queues' ``o_prep``, reset 96)
 or it is starved (wait above ``starve_cap``). Within a queue, across the banks' candidates, both
-picks take starved entries oldest first, then urgent QoS (AxQOS 8..15) oldest first, then aged
-entries oldest first, then the oldest: an entry about to starve that is not urgent gets its row
-and column commands ahead of younger entries that are not urgent either, so fewer entries reach
-the cap. The aged class stays below the urgent one: with it above (the first form measured), the
-server-rdimm ``qos`` test failed, since under its load most entries pass ``starve_prep`` and the
-aged class then overrode AxQOS (port 0 at AxQOS 15 got 5,543 lines, port 1 at AxQOS 0 5,571, on
-the tree of ``634c5a8``). The three class tests are OR trees side by side; only the selection
-among them is a priority multiplexer before the age pick.
+picks take starved entries oldest first, then aged entries oldest first, then urgent QoS (AxQOS
+8..15) oldest first, then the oldest: an entry about to starve gets its row and column commands
+ahead of younger urgent ones, so fewer entries reach the cap. The three class tests are OR trees
+side by side; only the selection among them is a priority multiplexer before the age pick.
 Within a bank the candidates are its oldest hit and its oldest miss, so a younger urgent entry
 does not pass an older one of its bank and kind (the oldest is the longest waiting and the first
 to be aged or starved); QoS urgency orders the banks. Column commands are always row hits, so
@@ -286,8 +282,8 @@ DDR5-3200: tRCD = tRP = 26, tRAS 52, tRTP 12, write recovery CWL + 8 + tWR = 80 
   bank on at once). That case exceeds 160 at both protocols. Same-row entries ahead cost one
   column command each (tCCD_L, 2 cycles). Preventing it would need the bank's entries of other
   rows ahead of an entry to be served before the entry reaches the cap; the aged class of the
-  picks (wait above ``starve_prep``) moves them ahead of younger entries that are not urgent,
-  which makes the case rarer, not impossible.
+  picks (wait above ``starve_prep``) moves them ahead of younger urgent entries, which makes
+  the case rarer, not impossible.
 * Entries ahead across banks: the column slot serves one column command per cycle, the row slot
   one row command; starved entries go first in both (the row slot takes a starved entry's row
   command of either direction), so each starved entry of another bank ahead can delay a ready

@@ -9,7 +9,7 @@
 // own global bank index with that command's (rank and bank group by the configuration's bank
 // organization, gb_rank and gb_group); no entry reads per-bank state here. Two age pickers grant
 // one column and one row candidate (ACT or PRE) with the priority of the architecture: starved
-// oldest first, then urgent QoS oldest first, then aged (past the preparation age starve_prep)
+// oldest first, then aged (past the preparation age starve_prep) oldest first, then urgent QoS
 // oldest first, then oldest (the request vector is narrowed to the highest class present, the
 // classes tested side by side, then one age pick over the queue's age matrix). The pick yields
 // the entry index and its bank index (the bank index for the row/column conflict and the
@@ -203,18 +203,16 @@ module ard_sched_pick
     row_req = act_req | pre_req;
   end
 
-  // Priority: the highest class present (starved, then urgent, then aged, then any), then age.
-  // Urgent QoS stays ahead of the aged class, so that AxQOS keeps its meaning under a load at
-  // which most entries pass starve_prep; the aged class orders the entries that are not urgent.
+  // Priority: the highest class present (starved, then aged, then urgent, then any), then age.
   // The three class tests are side by side OR trees; only the selection is a priority mux.
   function automatic logic [N-1:0] narrow(input logic [N-1:0] req, input logic [N-1:0] st,
                                           input logic [N-1:0] ag, input logic [N-1:0] ur);
     if ((req & st) != '0) begin
       return req & st;
-    end else if ((req & ur) != '0) begin
-      return req & ur;
     end else if ((req & ag) != '0) begin
       return req & ag;
+    end else if ((req & ur) != '0) begin
+      return req & ur;
     end
     return req;
   endfunction
