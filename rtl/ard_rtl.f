@@ -69,7 +69,6 @@ rtl/sched/ard_sched_pick.sv
 rtl/sched/ard_sched_mnt.sv
 rtl/sched/ard_sched_adm.sv
 rtl/sched/ard_sched_rfw.sv
-rtl/sched/ard_sched_own.sv
 rtl/sched/ard_sched_out.sv
 rtl/sched/ard_sched.sv
 rtl/sched/ard_cmd_path_syn.sv

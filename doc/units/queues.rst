@@ -91,9 +91,7 @@ Wait counters and starvation
 A 12-bit saturating counter per entry starts at insertion and holds while ``i_wait_pause`` of
 the entry's rank is set (the scheduler's refresh window of the rank: REF to the end of tRFC,
 and an urgent refresh's drain). ``o_starved`` is set while the entry is pending (reads: pending
-or retry) and the counter exceeds ``starve_cap``; ``o_prep`` likewise when it exceeds
-``starve_prep`` (reset 96), the scheduler's aged class (doc/units/sched.rst, "Priority and
-selection"). A read keeps its count through a retry.
+or retry) and the counter exceeds ``starve_cap``. A read keeps its count through a retry.
 
 Bank of every entry
 ===================

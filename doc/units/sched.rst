@@ -32,7 +32,6 @@ module                  function
 ``ard_sched_adm``       admission throttle: pending counts of both queues against a limit
                         derived from ``starve_cap``
 ``ard_sched_rfw``       refresh windows per rank for the queues' wait counters
-``ard_sched_own``       starved owner of every bank (direction of its oldest starved entry)
 ``ard_cmd_path_syn``    synthesis wrapper of the joined command path (``ard_sched_out``,
                         ``ard_cim``, ``ard_dfi_cmd``), for timing only; not instantiated
 ======================  ========================================================================
@@ -136,67 +135,35 @@ Eligibility
 ===========
 
 * Column command: entry pending, not in retry, row hit, bank open, command not blocked, rank not
-  blocked, credit available (reads), the batch direction; while the bank's starved owner (below)
-  needs a new row, only starved entries of the owner direction (its starved hits).
-* ACT: entry pending (reads: also in retry), bank closed, not blocked, rank not drained; in an
-  owned bank only starved entries (or reads in retry) of the owner direction.
-* PRE: in a bank without an owner, the entry in retry, or a miss with no pending hit for the
-  bank that could be served (hits of the entry's own queue and of the batch direction; hits of
-  the other direction do not hold a bank, which could otherwise stay blocked for ever); in an
-  owned bank only a starved miss (or a read in retry) of the owner direction, when no starved
-  hit of the owner direction is pending.
+  blocked, credit available (reads), the batch direction.
+* ACT: entry pending (reads: also in retry), bank closed, not blocked, rank not drained.
+* PRE: bank open and the entry in retry, or a miss with no pending hit for the bank that could
+  be served (hits of the entry's own queue and of the batch direction; hits of the other
+  direction do not hold a bank, which could otherwise stay blocked for ever), or a starved miss
+  when no starved hit of the bank is pending.
 * Early-close PRE (page policy): a bank open with no pending hit, in closed-page mode or in
   adaptive mode with fewer than ``page_hist_thr`` hits in the last 8 column accesses to the bank.
 * Auto-precharge on the column command: closed-page mode, or adaptive mode with a low hit
   history, when fewer than two pending hits exist for the bank (the entry itself being one).
 
-Bank owner
-----------
-
-``ard_sched_own`` gives every bank with a starved entry one owner direction, read or write: the
-direction whose entry of the bank starved first. Entries of one bank belong to one rank, whose
-wait counters pause together, so the first to starve is the oldest entry of the bank; when both
-directions starve in the same cycle, the batch direction takes it. The owner's starved entries
-own the bank until their column commands: no other entry gets an ACT or a PRE for it, and while
-the owner needs a new row (a starved miss of the owner direction and no starved hit of it) no
-other entry gets a column command to the open row, so nothing starts a new row streak or pushes
-the owner's precharge later (tRTP, write recovery). Same-row hits of the owner's row stay
-allowed (the owner then has a starved hit and needs no row). The bank passes to the other
-direction when the owner direction has no starved entry left in the bank, or when it has had a
-starved column command to the bank and only starved misses remain while the other direction has
-a starved entry of the bank: starved entries of one bank of different rows are served one after
-the other, alternating between the directions, and never close each other's row. The owner is
-registered from the per-bank summaries (``ard_sched_bsum``) and reaches stage 1 as three
-per-bank bits (owned by this queue, by the other queue, owner needs a row): one AND-OR level per
-bank beside the existing summaries, no search and no chain.
-
 Priority and selection
 ======================
 
-An entry is *aged* when its wait is above ``starve_prep`` (the queues' ``o_prep``, reset 96)
-or it is starved (wait above ``starve_cap``). Within a queue, across the banks' candidates, both
-picks take starved entries oldest first, then aged entries oldest first, then urgent QoS (AxQOS
-8..15) oldest first, then the oldest: an entry about to starve gets its row and column commands
-ahead of younger urgent ones, so fewer entries reach the cap. The three class tests are OR trees
-side by side; only the selection among them is a priority multiplexer before the age pick.
-Within a bank the candidates are its oldest hit and its oldest miss, so a younger urgent entry
-does not pass an older one of its bank and kind (the oldest is the longest waiting and the first
-to be aged or starved); QoS urgency orders the banks. Column commands are always row hits, so
-the row-hit term orders the row slot against the column slot only. Row slot: maintenance, then a
-starved entry's row command of either direction, then the row pick of the batch direction, then
-that of the other direction, then an early-close PRE (lowest bank index). Column slot: the pick
-of the batch direction.
+Within a queue, across the banks' candidates: starved (wait above ``starve_cap``) oldest first,
+then urgent QoS (AxQOS 8..15) oldest first, then oldest. Within a bank the candidates are its
+oldest hit and its oldest miss, so a younger urgent entry does not pass an older one of its bank
+and kind (the oldest is the longest waiting and the first to be starved); QoS urgency orders the
+banks. Column commands are always row hits, so the row-hit term orders the row slot against the
+column slot only. Row slot: maintenance, then the row pick of the batch
+direction, then that of the other direction, then an early-close PRE (lowest bank index).
+Column slot: the pick of the batch direction.
 
 Starvation protection: a starved entry that is legal in stage 1 can still be blocked in stage 2
 by the previous pick (tCCD_L, rank switch, tRRD), and younger picks could repeat that block. While
 such an entry exists, commands that are not starved yield: column commands of its rank and bank
-group and of other ranks, ACTs of its rank.
-
-Tried and measured, not kept: the bank owner, the stage-1 classes and the stage-2 protection
-taken at the preparation age (an aged entry owning its bank from ``starve_prep`` on, with the
-early precharge). Under ``perf_starve``'s load most entries pass 96 cycles, so the owner and the
-protection engaged for most banks and held row hits back: largest wait 214 cycles against 179
-with the owner at the cap, ``perf_rw_crc`` 75.65 % ("What was run").
+group and of other ranks, ACTs of its rank. While a starved entry of the batch direction needs a
+new row for its bank, entries of that bank that are not starved get neither an ACT nor a column
+command, so the bank serves it within about one row cycle.
 
 Row against column in one cycle: never the same bank, never the same rank for a rank-level
 command (the row command is dropped, or the column command for an urgent maintenance command);
@@ -207,95 +174,81 @@ off, so there is one close broadcast per cycle.
 Read/write batching
 ===================
 
-Read mode switches to write mode when writes wait and no read waits, or, while no read is
-starved, after ``rd_min_batch`` column commands when the write-queue level reaches
-``wr_hi_wm`` (or, while the admission throttle holds, when writes are at least half of the
-waiting entries: the throttle keeps the write queue below ``wr_hi_wm``). Write mode switches
-back when reads wait and no write waits, or, while no write is starved, after
-``wr_min_batch`` when the level is at ``wr_lo_wm`` or below. Turnarounds come from the timing
-answers.
+Read mode switches to write mode when writes wait and no read waits, or after ``rd_min_batch``
+column commands when the write-queue level reaches ``wr_hi_wm`` (or, while the admission
+throttle holds, when writes are at least half of the waiting entries: the throttle keeps the
+write queue below ``wr_hi_wm``). Write mode switches back when reads wait and no write waits,
+or after ``wr_min_batch`` when the level is at ``wr_lo_wm`` or below. A starved entry of the
+other direction ends the batch after 8 column commands or 32 cycles of its being starved in
+the batch, whichever comes first, also when the batch direction has starved entries too (the
+minimum batch sizes then do not apply), so that neither a long minimum batch nor a batch of
+slow commands holds a starved entry far past the cap. Turnarounds come from the timing answers.
+In the unit bench's automotive-x8 half (scratch build, seeds 1 to 8) the 32-cycle limit brought
+the largest wait with a cap of 48 from 175 to 230 cycles down to 128 to 148 cycles, the run
+lengths unchanged; the top-level figures with it were not measured.
 
-Starved entries. A direction *holds* the batch while it has a starved pending row hit that its
-bank lets it take (not in a bank that the other direction owns and needs a new row for), or
-while a starved entry's ACT of that direction is in the output register or was there in the
-cycle before (its row-hit tag follows one cycle later): no batch ends between a starved entry's
-ACT and its column command. A starved entry of the other direction ends the batch at once (the
-column commands already placed complete) when the batch direction does not hold it and either
-has no starved entry or the other direction holds (its starved entry can be served): starved
-misses of both directions are prepared side by side by the row slot, which takes either
-direction's row commands, and the batch goes to the first that can be served, so batches do not
-alternate while neither can. A held batch ends once the hold is gone: a starved hit of the batch
-direction is picked first (starved class) and leaves the hold with its column command.
-
-Earlier forms (measured in ``perf_starve``, server-rdimm, before the bank owner): a batch end
-after 8 column commands or 32 cycles of a starved entry of the other direction (largest wait
-286 cycles, the form the owner replaced), and, tried and removed before that, an immediate
-batch end without a bank owner, a batch time limit of three quarters of ``starve_cap``,
-starved misses of both directions holding their bank and an admission hold while an entry is
-starved (204 cycles).
+Tried and removed (measured in ``perf_starve``, server-rdimm): ending a batch at once for a
+starved entry of the other direction, a batch time limit of three quarters of ``starve_cap``,
+starved misses of both directions holding their bank, and an admission hold while an entry is
+starved. Together they left the largest queue wait at 204 cycles (200 without them) and
+lengthened the run from 14,533 to 16,587 cycles for the same 6,000 lines; ``perf_rw_crc``
+fell from 75.56 % to 75.02 %. The largest waits therefore do not come from batches holding
+starved entries alone. A likely contributor, not yet confirmed by a trace: the queues' wait
+counters keep counting while the entry's rank is in refresh (the measurement subtracts that
+time), so after a refresh the entries of that rank are starved, go first and make the
+starvation protection hold the other ranks' entries, which then wait past the cap.
 
 Starvation bound under full load
 ================================
 
-The target: with a starvation cap of 128, no request waits more than 160 cycles under full load
-(queue insertion to the DFI column command, less the cycles its rank spends in refresh, which
-the wait counters skip too: "Wait counters and refresh").
+``perf_starve`` at server-rdimm (tree ``e69c2bc``, ``dv/run_tests.py --only
+top.server_rdimm.perf_starve``): largest queue wait 286 cycles (reads 242, writes 286)
+against 160, 14,879 cycles for 6,000 lines, 5,993 column commands and 5,261 ACTs (0.40 column
+commands per cycle, 88 % of them after an ACT of their own).
 
-The mechanism that missed it (per-cycle trace of ``perf_starve`` on ``e69c2bc``, before the bank
-owner; 286 cycles, reads 242, writes 286): a starved write and a starved read of one bank and
-different rows. Each direction's starved miss could close the bank (a starved hit of the other
-direction did not hold a row), and while both directions had starved entries the batches ended
-every 8 commands or 32 cycles: the write's row was opened during a read batch and closed again
-by the read's starved PRE before a write batch came, the read's row opened and closed by the
-write's PRE in the next write batch, four ACT/PRE round trips of about tRC each before the read
-and then the write were served. The other large waits came in pairs of one bank at the same
-time. The bank owner removes that mechanism: one direction owns the bank, and the other cannot
-close its row.
+Trace (the per-cycle probe described in "What was run", same run, same figures): 5,993 column
+commands; 65 entries waited 160 cycles or more, 61 of them more than 160 (insertion to the
+output register, less the rank's refresh pause; by ten-cycle bins 27 in 160 to 169, 17 in 170 to
+179, 10 in 180 to 189, 11 at 190 or more). Cycle numbers below are the trace's. The largest, a
+write of 286 cycles, shows the mechanism that dominates the tail: a starved write and a starved
+read of the same bank and different rows. Each direction's starved miss may close the bank (a
+starved hit of the other direction does not hold a row), and while both directions have starved
+entries the batches end every 8 commands or 32 cycles. The write's row was opened (ACT in cycle
+3,112) during a read batch, closed again by the read's starved PRE (3,125) before a write batch
+came, the read's row opened (3,131) and closed by the write's PRE in the next write batch
+(3,144) before the read's column command, and so on: four ACT/PRE round trips of about tRC each,
+nothing served in the bank, until the read (3,155) and then the write (3,174) got through. The
+next largest waits come in pairs of one bank at the same time: 242 and 222 cycles, two reads of
+one bank with different rows; 238 and 216, a write and a read of one bank; 216, the read of the
+286-cycle write's bank. Their per-cycle lines were not examined. The budget below shows why even
+one such round trip misses 160.
 
-Argument. Times in controller cycles of 4 nCK, at the test plan's timing sets (DDR4-3200: tRCD
-= tRP = 22, tRAS 52, tRTP 12, write recovery WL + 4 + tWR = 44 nCK (50 with write CRC),
-write to read WL + 4 + tWTR_L = 32 nCK, tRRD_S/L 4/8, tFAW 16 nCK (x4), rank switch 2 nCK;
-DDR5-3200: tRCD = tRP = 26, tRAS 52, tRTP 12, write recovery CWL + 8 + tWR = 80 nCK, tCCD_L_WR
-32, tFAW 32 nCK, a BL16 line two cycles on the data bus).
+* The budget. The target leaves 32 cycles between the cap (128) and the column command on the
+  DFI. The service of a starved miss alone takes most of it: the PRE of its bank waits for
+  tRAS after the bank's last ACT (52 nCK, 13 cycles) or write recovery after its last write
+  (WL + 4 + tWR = 44 nCK, 11 cycles), then tRP (6 cycles), the ACT, tRCD (6 cycles) and the
+  column command, and the two scheduler stages and the DFI output register add about 4
+  cycles: 16 to 29 cycles. A batch of the other direction adds its end (up to 8 commands or 32
+  cycles) and a turnaround (write to read 32 nCK, 8 cycles).
+* The load. The admission limit keeps about 32 entries pending; at 0.40 column commands per
+  cycle their mean queue wait is about 80 cycles (Little's law). Half of the requests are urgent
+  (AxQOS 8 to 15, drawn at random), and urgent candidates pass the others across banks, so the
+  waits of the other half spread past the cap: reaching the cap is a regular event under this
+  load, not a rare one.
+* The consequence. Starved entries are served oldest first, one after another, each with the
+  service above. When a second entry reaches the cap while the first is still being served
+  (or needs the same bank, whose row the first has just opened, tRC = 19 cycles), it is past the
+  cap by more than 32 cycles before its own PRE can start; a run of starved entries adds one
+  service time each. The starvation cap, as the only age signal, starts the protection too
+  late for a bound of the cap plus 32 cycles at this load: the protection can only order the
+  entries once they are already late.
 
-* Pipeline: the queue's flag of cycle *c* is in the owner register at the end of *c*, in the
-  stage-1 classes at the end of *c+1*, in the pick of *c+2* and in the output register in *c+3*;
-  the command path to the DFI adds about one more: about 4 cycles from the flag to the DFI.
-* Service of one starved entry whose bank it owns: a hit needs its column command, behind at
-  most a batch turnaround when it is of the other direction (write to read 8 cycles, read to
-  write 3): at most 4 + 8 = 12 cycles. A miss needs the PRE (at most 13 cycles after the bank's
-  last ACT or write at DDR4, tRAS or write recovery with CRC; 20 at DDR5, write recovery), tRP
-  (6; DDR5 7), the ACT, tRCD (6; DDR5 7) and the column command; the turnaround overlaps the
-  PRE and ACT, as the row slot takes either direction's row commands and the batch switches only
-  when the entry's hit is ready: at most 4 + 13 + 6 + 6 + 1 = 30 cycles at DDR4, 4 + 20 + 7 + 7
-  + 2 = 40 at DDR5. tRRD and tFAW (4 ACTs in 4 cycles at x4) add a cycle or two when other
-  starved entries of the rank activate in the same window.
-* At DDR4 a starved entry that owns its bank is therefore served within 128 + 30 = 158 cycles
-  of its insertion, inside the 160 of the target, with 2 cycles to spare for the slots (below).
-  At DDR5 the same case takes up to 128 + 40 = 168 cycles: the margin of 32 cycles is shorter
-  than the DDR5 service of a miss behind a write's recovery (80 nCK). Meeting 160 there needs
-  the preparation to start before the cap (the precharge at ``starve_prep``); the form of that
-  tried at DDR4 ("Priority and selection") cost more than it gave under full load, and a
-  DDR5-only form was not built.
-* Entries ahead in its bank: an older starved entry of another row owns the bank first and is
-  served first; the entry's service follows, up to a second service time (the owner passes the
-  bank on at once). That case exceeds 160 at both protocols. Same-row entries ahead cost one
-  column command each (tCCD_L, 2 cycles). Preventing it would need the bank's entries of other
-  rows ahead of an entry to be served before the entry reaches the cap; the aged class of the
-  picks (wait above ``starve_prep``) moves them ahead of younger urgent entries, which makes
-  the case rarer, not impossible.
-* Entries ahead across banks: the column slot serves one column command per cycle, the row slot
-  one row command; starved entries go first in both (the row slot takes a starved entry's row
-  command of either direction), so each starved entry of another bank ahead can delay a ready
-  entry by one slot, at most the number of starved entries, which the admission limit bounds
-  (below: at most about 32 pending entries of both queues at the reset cap, 16 per subchannel
-  at DDR5).
-
-So the bound of the cap plus 32 cycles follows, at DDR4, for a starved entry with no starved
-entry of another row ahead in its bank and few starved entries ahead across banks; it does not
-follow at DDR5 for a miss behind a write's recovery, nor at either protocol for a second
-other-row entry of the same bank. The measured figures are in "What was run"; where they miss
-160, the known-issues list carries the figure.
+What would meet the bound (not built, not measured): a starved miss of one direction must not
+close a row that a starved entry of the other direction has opened (the older starved entry of
+the bank owns it until its column command, and the batch does not end between that entry's
+ACT and its column command); and an age signal ahead of the cap, so that the starved class is
+rare. Both change the order of service that the other performance targets were measured with
+(``perf_rw_crc`` has 2 points of margin) and need the whole set of figures measured again.
 
 Admission throttle
 ==================
@@ -311,15 +264,6 @@ is registered from registered counts (two cycles behind the pending vectors), so
 pipeline may insert a few entries past the limit. Maintenance reads (RMW, scrub) enter the read
 queue by their own reservations and are not held. A held request waits in the arbiter and the
 port (its AXI wait grows, its queue wait does not); an idle controller never holds.
-
-For the starvation bound the limit is the number of entries that can be ahead of a starved
-entry: every entry ahead of it is pending, so at most the limit (and the few that the arbiter's
-pipeline adds) are ahead, in total over both queues and all banks, however many are starved
-together. It is a total, not a per-bank limit: the arbiter's allocate-ok is one signal for all
-banks, and a per-bank hold would stop every port behind one busy bank. Entries of one bank
-with different rows ahead of a starved entry are what the bound is sensitive to ("Starvation
-bound under full load"); under random addresses over 64 banks with about 32 entries pending,
-two or more such entries ahead of one entry are rare, not excluded.
 
 Maintenance
 ===========
@@ -382,8 +326,6 @@ bounded and spent only when available, one queue update per column command, one 
 broadcast per cycle, column commands only to pending row hits, maintenance acks one-hot and
 requested, bank state (ACT to a closed bank, PRE and column commands to an open bank, row and
 column command never to one bank, idle-rank commands only with every bank of the rank closed).
-A bank without a starved entry has no owner in the next cycle, and only an owned bank records
-that its owner was served (``ard_sched_own``).
 The timing engine asserts that every command respects its answer of two cycles before.
 
 Protocols
@@ -567,33 +509,6 @@ failing seeds are listed in the known issues with the figures above.
 What was run
 ============
 
-Bank owner and starved batches (commits ``f67ba07`` to ``634c5a8`` of this change; the unit
-benches of the tree are those before their cap-plus-32 bound):
-
-* ``dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
-  top.server_rdimm.perf_starve`` on ``f67ba07`` (bank owner at the cap, immediate batch end,
-  starved row command first in the row slot): largest queue wait 179 cycles (reads 172, writes
-  179) against 160, 14,654 cycles for the 6,000 lines (14,879 before), 5,133 ACTs.
-* ``--only top.server_rdimm.perf_`` on ``4d93598`` (owner, classes and protection at the
-  preparation age 96, early precharge): largest queue wait 214 cycles (reads 205, writes 214),
-  15,314 cycles; ``perf_seq`` 99.62 %, ``perf_rw_crc`` 75.65 %, ``perf_rand2r`` 85.08 %, idle
-  row-hit read 10 cycles, corrected line 18 cycles. Not kept (see "Priority and selection").
-* SymbiYosys on ``4d93598`` (``sby -f`` of ``ard_sched.sby``, ``ard_rdq.sby``,
-  ``ard_age_matrix.sby``): every task passed (the scheduler's credit proof, the read queue at 8
-  entries, the age matrix at 8 entries).
-* ``--only top.server_rdimm.perf_`` on ``634c5a8`` (the tree of this page: owner, classes,
-  protection and batches at the cap, the aged class in both picks): largest queue wait 186
-  cycles (reads 170, writes 186) against 160, missed; 14,692 cycles for the 6,000 lines, 5,265
-  ACTs; ``perf_seq`` 99.62 %, ``perf_rw_crc`` 76.92 %, ``perf_rand2r`` 85.26 %, idle row-hit
-  read 10 cycles, corrected line 18 cycles: met. The best figure of the three forms is
-  ``f67ba07``'s 179 cycles, whose other figures were not measured.
-* On ``634c5a8``: ``verilator --lint-only -Wall`` on ``ard_ddrc_server_rdimm``,
-  ``ard_ddrc_server_ddr5`` and ``ard_ddrc_automotive_x8``, ``slang`` on server-rdimm: no
-  finding. ``sby -f ard_sched.sby`` and ``sby -f ard_rdq.sby``: pass. Verible's format check
-  of the changed files: pass after a format-only change of ``ard_sched.sv``.
-* Not run on this tree: the whole top-level lists of the three configurations, the unit benches
-  (``unit.sched``, ``unit.sched5``, ``unit.chan5``), synthesis (``syn/run_unit.sh ard_sched
-  server_rdimm``); no per-cycle trace of the remaining misses was taken.
 On the tree that makes the scheduler and the queues take the bank organization from the
 configuration and adds the DDR5 placement (``2ade795``; the later commits of this change touch
 only the DDR5 bench's reference, comments and pages):
@@ -719,19 +634,11 @@ Not yet built, simplified, risks
   a phase-0 command that some other source adds at the channel (the DFI sequencer's MPR read
   joins the column slot on phase 0 when the scheduler's slots are empty) is not covered by the
   scheduler's flop and must itself avoid phase 0 after a phase-3 command.
-* The starvation target (160 cycles with a cap of 128, ``perf_starve``) is missed: 186 cycles
-  on this tree (179 with the owner alone, 286 before it; "What was run"); the argument in "Starvation bound under full load" covers a
-  starved entry that owns its bank at DDR4, not a second other-row entry of the same bank
-  ahead of it, nor a miss behind a write's recovery at DDR5 (40 cycles of service against a
-  margin of 32). No per-cycle trace was taken of the runs with the owner.
-* Starved entries are served oldest first within a queue (the age matrix) and within a bank
-  (the owner); across the two queues there is no age relation: the batch goes to the direction
-  whose starved entry can be served first, not to the older of the two queues' oldest starved
-  entries. A registered global owner found with a cross-queue age relation was not built.
-* ``i_rq_prep`` and ``i_wq_prep`` have default values (0: no aged class) so that a bench that
-  does not connect them still builds; ``ard_channel`` connects them. The unit benches'
-  environment (``dv/unit/sched``) did not connect them when this was written, so the benches
-  run without the aged class.
+* The starvation target (160 cycles with a cap of 128, ``perf_starve``) is missed: 286 cycles.
+  The mechanism is in "Starvation bound under full load" (from a trace); the remedy outlined
+  there is not built.
+  The unit bench's own starvation bound is the cap plus 64 cycles (192 with a cap of 128),
+  looser than that target, so the bench does not check the specification's figure.
 * The changed queues have no synthesis figure (the joined command path ``ard_cmd_path_syn``
   has: +349.6 ps, doc/units/synthesis.rst); coverage and mutants were not run on the rebuilt
   scheduler.

@@ -1,12 +1,12 @@
 // ard_rdq: read queue.
-// Function: entries in flops (line address, port, reorder slot, QoS, kind, state pending / issued /
-// retry), an age matrix with two inserts per cycle, per-entry wait counters with a starvation flag
-// (waiting longer than starve_cap cycles, not counting while the entry's rank is in refresh) and a
-// preparation flag (longer than starve_prep cycles), per-bank row-hit and bank-open tags kept up to
-// date from the scheduler's row open/close broadcasts, the bank of every entry decoded at insertion
-// (one-hot, and the same-bank age relation for the scheduler's per-bank candidates), reserved
-// entries for RMW and scrub reads enforced at insertion: port reads never take the last free
-// entries still reserved (rsv_rmw + rsv_scrub less the RMW and scrub reads already held).
+// Function: entries in flops (line address, port, reorder slot, QoS, kind, state pending /
+// issued / retry), an age matrix with two inserts per cycle, per-entry wait counters with a
+// starvation flag (waiting longer than starve_cap cycles, not counting while the entry's rank
+// is in refresh), per-bank row-hit and bank-open tags kept up to date from the scheduler's row
+// open/close broadcasts, the bank of every entry decoded at insertion (one-hot, and the
+// same-bank age relation for the scheduler's per-bank candidates), reserved entries for RMW
+// and scrub reads enforced at insertion: port reads never take the last free entries still
+// reserved (rsv_rmw + rsv_scrub less the RMW and scrub reads already held).
 // States: pending -> issued (scheduler issue) -> free (retire) or retry (retry); retry ->
 // pending once an ACT reopens the entry's row after the retry (forced row reopen).
 // Latency: an insert is visible to the CAM and the scheduler in the next cycle; o_ins_hit gives
@@ -58,7 +58,6 @@ module ard_rdq
   output logic [CFG.RDQ_DEPTH-1:0][CFG.RDQ_DEPTH-1:0]     o_older,            // [i][j]: i older
   output logic [CFG.RDQ_DEPTH-1:0][CFG.RDQ_DEPTH-1:0]     o_same_older,       // and same bank
   output logic [CFG.RDQ_DEPTH-1:0]                        o_starved,
-  output logic [CFG.RDQ_DEPTH-1:0]                        o_prep,             // wait > prep
   output logic [CFG.RQ_IDX_W:0]                           o_count,            // valid entries
   // From the scheduler (aligned with its registered command outputs)
   input  logic                                            i_issue_valid,
@@ -369,7 +368,6 @@ module ard_rdq
       o_retry[i]   = (state_r[i] == RQ_RETRY);
       o_row_hit[i] = hit[i];
       o_starved[i] = o_pending[i] && (wait_r[i] > i_sched.starve_cap);
-      o_prep[i]    = o_pending[i] && (wait_r[i] > i_sched.starve_prep);
     end
     o_addr  = addr_r;
     o_qos   = qos_r;

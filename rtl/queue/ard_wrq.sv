@@ -1,12 +1,12 @@
 // ard_wrq: write queue.
 // Function: entries in flops (line address, port, QoS, state pending / issued / retiring,
-// whole-line flag, youngest-of-line flag, wait vectors on older same-line reads and writes), an age
-// matrix, wait counters with starvation and preparation flags (starve_cap, starve_prep; held while
-// the entry's rank is in refresh), row-hit and bank-open tags, the bank of every entry decoded at
-// insertion (one-hot, and the same-bank age relation for the scheduler's per-bank candidates), RMW
-// read requests for partial lines (oldest first, one at a time), and retirement wr_retire_dly
-// cycles after issue (the alert window), never while a forward from the entry's write-buffer line
-// is pending and never while the alert recovery holds retirement. Entry i owns write-buffer line i.
+// whole-line flag, youngest-of-line flag, wait vectors on older same-line reads and writes),
+// an age matrix, wait counters with starvation flags (held while the entry's rank is in
+// refresh), row-hit and bank-open tags, the bank of every entry decoded at insertion (one-hot,
+// and the same-bank age relation for the scheduler's per-bank candidates), RMW read requests
+// for partial lines (oldest first, one at a time), and retirement wr_retire_dly cycles after
+// issue (the alert window), never while a forward from the entry's write-buffer line is
+// pending and never while the alert recovery holds retirement. Entry i owns write-buffer line i.
 // States: pending -> issued (scheduler issue; the retire delay counts down) -> retiring (delay
 // over) -> free (retire pulse, at most one per cycle); issued or retiring -> pending when the
 // alert recovery re-pends the entry (its WR was inside an alert window or blocked).
@@ -70,7 +70,6 @@ module ard_wrq
   output logic [CFG.WRQ_DEPTH-1:0][CFG.WRQ_DEPTH-1:0]     o_older,
   output logic [CFG.WRQ_DEPTH-1:0][CFG.WRQ_DEPTH-1:0]     o_same_older,       // and same bank
   output logic [CFG.WRQ_DEPTH-1:0]                        o_starved,
-  output logic [CFG.WRQ_DEPTH-1:0]                        o_prep,             // wait > prep
   output logic [CFG.WQ_IDX_W:0]                           o_count,            // not yet issued
   // From the scheduler (aligned with its registered command outputs)
   input  logic                                            i_issue_valid,
@@ -474,7 +473,6 @@ module ard_wrq
                       (wr_wait_r[i] == '0) && !i_hold[i];
       o_row_hit[i]  = hit[i];
       o_starved[i]  = (state_r[i] == WQ_PENDING) && (wait_r[i] > i_sched.starve_cap);
-      o_prep[i]     = (state_r[i] == WQ_PENDING) && (wait_r[i] > i_sched.starve_prep);
     end
     o_addr         = addr_r;
     o_qos          = qos_r;

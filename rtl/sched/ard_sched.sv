@@ -1,18 +1,18 @@
 // ard_sched: FR-FCFS command scheduler.
 // Function: stage 1 forms per bank and queue the eligibility classes (ard_sched_elig: timing
-// answers with the command in the output register at distance 2, bank state, blocks, summaries,
-// the bank's owner of starved entries, ard_sched_own) and the bank's candidates, its oldest pending
-// row hit and oldest pending miss (ard_sched_cand), registered per entry with their class bit.
-// Stage 2 (ard_sched_pick per queue) applies the output register's command again at distance 1
-// and picks across the candidates (starved, then aged, then urgent QoS, then age): one row
-// command (maintenance, a starved entry's, the batch direction's, the other direction's, an
-// early-close PRE) and one column command (RD/RDA/WR/WRA of the batch direction), each on its
-// earliest legal phase, never on the same phase, never to the same bank. The picks give entry
-// and bank indices; addresses are read by index after the output register (ard_sched_out).
-// Batching with watermarks and minimum batch sizes (a starved entry ends a batch at once), page
-// policy, gear-down, read-return credits, maintenance drain (ard_sched_mnt), refresh windows for
-// the queues' wait counters (ard_sched_rfw), admission throttle (ard_sched_adm). CFG.PROTO: at
-// DDR5, two-phase commands in disjoint windows, the DDR5 in-flight floors, no gear-down.
+// answers with the command in the output register at distance 2, bank state, blocks,
+// summaries) and the bank's candidates, its oldest pending row hit and oldest pending miss
+// (ard_sched_cand), registered per entry with their class bit. Stage 2 (ard_sched_pick per
+// queue) applies the output register's command again at distance 1 through per-relation
+// answers and picks across the candidates (starved oldest first, then urgent QoS, then age):
+// one row command (maintenance first, then ACT or PRE of the batch direction, then the other
+// direction, then an early-close PRE) and one column command (RD/RDA/WR/WRA of the batch
+// direction), each on its earliest legal phase, never on the same phase, never to the same
+// bank. The picks give entry and bank indices; the addresses are read by index after the
+// output register (ard_sched_out). Batching with watermarks and minimum batch sizes, open /
+// closed / adaptive page policy, gear-down, read-return credits, maintenance drain
+// (ard_sched_mnt), refresh windows for the queues' wait counters (ard_sched_rfw). CFG.PROTO:
+// at DDR5, two-phase commands in disjoint windows, the DDR5 in-flight floors, no gear-down.
 // Latency: queue view and timing answers of cycle c to o_row_cmd / o_col_cmd in cycle c+2.
 // Handshakes: maintenance requests valid/ack (ack pulses when the command is in o_row_cmd);
 // queue updates and broadcasts are pulses aligned with o_row_cmd / o_col_cmd; the row-hit event
@@ -46,8 +46,6 @@ module ard_sched
   input  logic [CFG.RDQ_DEPTH-1:0][CFG.RDQ_DEPTH-1:0]         i_rq_older,
   input  logic [CFG.RDQ_DEPTH-1:0][CFG.RDQ_DEPTH-1:0]         i_rq_same_older,
   input  logic [CFG.RDQ_DEPTH-1:0]                            i_rq_starved,
-  // Wait above starve_prep (left open: no preparation ahead of the cap)
-  input  logic [CFG.RDQ_DEPTH-1:0]                            i_rq_prep = '0,
   // verilator lint_off UNUSEDSIGNAL
   // (batching looks at pending reads, not at the read-queue level)
   input  logic [CFG.RQ_IDX_W:0]                               i_rq_count,
@@ -67,8 +65,6 @@ module ard_sched
   input  logic [CFG.WRQ_DEPTH-1:0][CFG.WRQ_DEPTH-1:0]         i_wq_older,
   input  logic [CFG.WRQ_DEPTH-1:0][CFG.WRQ_DEPTH-1:0]         i_wq_same_older,
   input  logic [CFG.WRQ_DEPTH-1:0]                            i_wq_starved,
-  // Wait above starve_prep (left open: no preparation ahead of the cap)
-  input  logic [CFG.WRQ_DEPTH-1:0]                            i_wq_prep = '0,
   input  logic [CFG.WQ_IDX_W:0]                               i_wq_count,
   // Timing engine answers (for a command registered two cycles from now)
   input  phase_ok_t [CFG.NUM_GBANKS-1:0]                      i_act_ok,
@@ -131,6 +127,9 @@ module ard_sched
   localparam int unsigned BIDX_W = $clog2(NB);
   localparam int unsigned CRD_W = $clog2(RD_RET_CREDITS + 1);
   localparam int unsigned BCNT_W = 7;  // batch counter, as wide as the minimum batch sizes
+  localparam logic [BCNT_W-1:0] STARVE_BATCH = 7'd8;  // batch before a switch for a starved entry
+  localparam int unsigned SCYC_W = 6;  // cycles a starved entry of the other direction waits
+  localparam logic [SCYC_W-1:0] STARVE_CYC = 6'd32;  // for the batch to end, at most
   localparam int unsigned ADM_CNT_W = $clog2(RD + WD + 1);
   localparam logic MODE_RD = 1'b0;
   localparam logic MODE_WR = 1'b1;
@@ -186,13 +185,7 @@ module ard_sched
   logic [NB-1:0]               wq_hit_block;
   logic [NB-1:0]               rq_hit_st;
   logic [NB-1:0]               wq_hit_st;
-  logic [NB-1:0]               own_v;        // starved owner per bank (ard_sched_own)
-  logic [NB-1:0]               own_wr;
-  logic [NB-1:0]               need_row;
-  logic [NB-1:0]               rq_own_this;
-  logic [NB-1:0]               rq_own_other;
-  logic [NB-1:0]               rq_st_ready;  // a starved hit whose bank lets it be served
-  logic [NB-1:0]               wq_st_ready;
+  logic [NB-1:0]               row_starved;
   logic [NR*NBG-1:0]           rq_starved_col_grp;
   logic [NR*NBG-1:0]           wq_starved_col_grp;
   logic [NR-1:0]               rq_starved_act_rank;
@@ -213,8 +206,6 @@ module ard_sched
   logic [RD-1:0]               rq_cand_hit;
   logic [WD-1:0]               wq_cand_hit;
   logic [RD-1:0]               rq_urgent;
-  logic [RD-1:0]               rq_aged;      // starved or past the preparation age
-  logic [WD-1:0]               wq_aged;
   logic [WD-1:0]               wq_urgent;
   // Stage 1 registered per bank
   logic [NB-1:0]               rq_col_n;
@@ -229,14 +220,12 @@ module ard_sched
   logic [RD-1:0]               rq_c_pre;
   logic [RD-1:0]               rq_c_st;
   logic [RD-1:0]               rq_c_x;
-  logic [RD-1:0]               rq_c_ag;
   logic [RD-1:0]               rq_c_ur;
   logic [WD-1:0]               wq_c_col;
   logic [WD-1:0]               wq_c_act;
   logic [WD-1:0]               wq_c_pre;
   logic [WD-1:0]               wq_c_st;
   logic [WD-1:0]               wq_c_x;
-  logic [WD-1:0]               wq_c_ag;
   logic [WD-1:0]               wq_c_ur;
   // Stage 2 per bank: earliest phases with the output register's commands at distance 1
   phase_ok_t [NB-1:0]          rd_fin;
@@ -250,21 +239,17 @@ module ard_sched
   logic                        rc_valid;
   logic [RIW-1:0]              rc_idx;
   logic [BIDX_W-1:0]           rc_bank;
-  logic                        rc_st;
   logic                        rr_valid;
   logic [RIW-1:0]              rr_idx;
   logic [BIDX_W-1:0]           rr_bank;
   logic                        rr_act;
-  logic                        rr_st;
   logic                        wc_valid;
   logic [WIW-1:0]              wc_idx;
   logic [BIDX_W-1:0]           wc_bank;
-  logic                        wc_st;
   logic                        wr_valid;
   logic [WIW-1:0]              wr_idx;
   logic [BIDX_W-1:0]           wr_bank;
   logic                        wr_act;
-  logic                        wr_st;
   logic                        mnt_valid;
   row_cmd_t                    mnt_cmd;
   logic [NUM_MNT-1:0]          mnt_ack;
@@ -278,7 +263,6 @@ module ard_sched
   row_cmd_t                    row_sel;
   logic                        row_sel_mnt;
   logic                        row_sel_q;      // a queue row command
-  logic                        row_sel_st;     // a starved entry's ACT
   logic                        row_sel_q_wr;
   logic [5:0]                  row_sel_qidx;
   col_cmd_t                    col_sel;
@@ -291,15 +275,9 @@ module ard_sched
   logic                        mode_nxt;
   logic [BCNT_W-1:0]           batch_cnt_r;
   logic [BCNT_W-1:0]           batch_cnt_nxt;
-  // Starved entries: column command of one in the output register, ACT of one in the output
-  // register and in the cycle before (its row-hit tag is not yet set in the queue view)
-  logic                        col_st_nxt;
-  logic                        col_st_r;
-  logic                        act_st_nxt;
-  logic [1:0]                  act_st_r;
-  logic [1:0]                  act_st_wr_r;
-  logic                        rd_st_hold;     // a starved read is ready or being opened
-  logic                        wr_st_hold;
+  logic [SCYC_W-1:0]           starve_cyc_r;  // cycles of a starved entry of the other direction
+  logic [SCYC_W-1:0]           starve_cyc_nxt;
+  logic                        other_starving;
   logic [CRD_W-1:0]            credit_r;
   logic [CRD_W-1:0]            credit_nxt;
   logic                        rd_waiting;
@@ -400,13 +378,6 @@ module ard_sched
     end
   end
 
-  // Early preparation: an entry past starve_prep (or starved) is aged; the picks take aged
-  // entries after starved ones and before urgent ones, so that entries about to starve get
-  // their row and column commands before younger urgent ones. The bank owner, the stage-1
-  // classes, the stage-2 protection and the batches work at the starvation cap.
-  assign rq_aged = i_rq_starved | i_rq_prep;
-  assign wq_aged = i_wq_starved | i_wq_prep;
-
   // Urgent QoS (AxQOS 8..15)
   always_comb begin
     for (int i = 0; i < RD; i++) begin
@@ -429,7 +400,6 @@ module ard_sched
     .i_row_hit       (i_rq_row_hit),
     .i_open          (i_rq_open),
     .i_starved       (i_rq_starved),
-    .i_aged          (rq_aged),
     .i_urgent        (rq_urgent),
     .i_bank_oh       (i_rq_bank_oh),
     .i_same_older    (i_rq_same_older),
@@ -443,7 +413,6 @@ module ard_sched
     .o_pre           (rq_c_pre),
     .o_starved       (rq_c_st),
     .o_cls_x         (rq_c_x),
-    .o_aged          (rq_c_ag),
     .o_urgent        (rq_c_ur)
   );
 
@@ -458,7 +427,6 @@ module ard_sched
     .i_row_hit       (i_wq_row_hit),
     .i_open          (i_wq_open),
     .i_starved       (i_wq_starved),
-    .i_aged          (wq_aged),
     .i_urgent        (wq_urgent),
     .i_bank_oh       (i_wq_bank_oh),
     .i_same_older    (i_wq_same_older),
@@ -472,7 +440,6 @@ module ard_sched
     .o_pre           (wq_c_pre),
     .o_starved       (wq_c_st),
     .o_cls_x         (wq_c_x),
-    .o_aged          (wq_c_ag),
     .o_urgent        (wq_c_ur)
   );
 
@@ -521,35 +488,7 @@ module ard_sched
     wq_hit_block   = hit_wr | ((mode_r == MODE_RD) ? hit_rd : '0);
     rq_hit_st      = hit_st_rd | ((mode_r == MODE_WR) ? hit_st_wr : '0);
     wq_hit_st      = hit_st_wr | ((mode_r == MODE_RD) ? hit_st_rd : '0);
-  end
-
-  // Starved owner of every bank: the oldest starved direction owns the bank until its column
-  // command (no other ACT or PRE to it; no column command to another row while it needs one)
-  ard_sched_own #(
-    .CFG(CFG)
-  ) u_own (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_hit_st_rd    (hit_st_rd),
-    .i_row_st_rd    (row_st_rd),
-    .i_hit_st_wr    (hit_st_wr),
-    .i_row_st_wr    (row_st_wr),
-    .i_mode_wr      (mode_r == MODE_WR),
-    .i_col_st_valid (col_st_r),
-    .i_col_st_wr    (is_wr_cmd(col_r.cmd)),
-    .i_col_st_bank  (col_gb(col_r)),
-    .o_own_valid    (own_v),
-    .o_own_wr       (own_wr),
-    .o_need_row     (need_row)
-  );
-
-  always_comb begin
-    rq_own_this  = own_v & ~own_wr;
-    rq_own_other = own_v & own_wr;
-    // A starved hit can take its column command unless the other direction owns the bank and
-    // needs a new row (rank blocks and timing aside, which pass)
-    rq_st_ready  = hit_st_rd & ~(rq_own_other & need_row);
-    wq_st_ready  = hit_st_wr & ~(rq_own_this & need_row);
+    row_starved    = (mode_r == MODE_RD) ? row_st_rd : row_st_wr;
   end
 
   // Page policy: auto-precharge on the column command, early-close PRE of an idle bank
@@ -604,9 +543,7 @@ module ard_sched
     .i_open             (open),
     .i_hit_block        (rq_hit_block),
     .i_hit_starved      (rq_hit_st),
-    .i_own_this         (rq_own_this),
-    .i_own_other        (rq_own_other),
-    .i_need_row         (need_row),
+    .i_row_starved      (row_starved),
     .i_own_hit_st       (hit_st_rd),
     .i_own_row_st       (row_st_rd),
     .i_ap               (ap_bank),
@@ -635,9 +572,7 @@ module ard_sched
     .i_open             (open),
     .i_hit_block        (wq_hit_block),
     .i_hit_starved      (wq_hit_st),
-    .i_own_this         (rq_own_other),
-    .i_own_other        (rq_own_this),
-    .i_need_row         (need_row),
+    .i_row_starved      (row_starved),
     .i_own_hit_st       (hit_st_wr),
     .i_own_row_st       (row_st_wr),
     .i_ap               (ap_bank),
@@ -736,7 +671,6 @@ module ard_sched
     .i_pre              (rq_c_pre),
     .i_starved          (rq_c_st),
     .i_cls_x            (rq_c_x),
-    .i_aged             (rq_c_ag),
     .i_urgent           (rq_c_ur),
     .i_pending          (i_rq_pending),
     .i_addr             (i_rq_addr),
@@ -753,12 +687,10 @@ module ard_sched
     .o_col_valid        (rc_valid),
     .o_col_idx          (rc_idx),
     .o_col_bank         (rc_bank),
-    .o_col_starved      (rc_st),
     .o_row_valid        (rr_valid),
     .o_row_idx          (rr_idx),
     .o_row_bank         (rr_bank),
-    .o_row_act          (rr_act),
-    .o_row_starved      (rr_st)
+    .o_row_act          (rr_act)
   );
 
   ard_sched_pick #(
@@ -773,7 +705,6 @@ module ard_sched
     .i_pre              (wq_c_pre),
     .i_starved          (wq_c_st),
     .i_cls_x            (wq_c_x),
-    .i_aged             (wq_c_ag),
     .i_urgent           (wq_c_ur),
     .i_pending          (i_wq_pending),
     .i_addr             (i_wq_addr),
@@ -790,12 +721,10 @@ module ard_sched
     .o_col_valid        (wc_valid),
     .o_col_idx          (wc_idx),
     .o_col_bank         (wc_bank),
-    .o_col_starved      (wc_st),
     .o_row_valid        (wr_valid),
     .o_row_idx          (wr_idx),
     .o_row_bank         (wr_bank),
-    .o_row_act          (wr_act),
-    .o_row_starved      (wr_st)
+    .o_row_act          (wr_act)
   );
 
   // Early-close PRE: lowest eligible bank
@@ -834,22 +763,16 @@ module ard_sched
     logic [BIDX_W-1:0]  bk;
     logic               act;
     line_addr_t         ba_a;
-    // A starved entry's row command first, then the batch direction: its row commands
-    // prepare the next column commands. The halt (an input late in the cycle) applies here,
-    // after the picks, not to their requests.
-    q_valid = (rr_valid || wr_valid) && !i_halt;
-    if (mode_r == MODE_RD) begin
-      use_rd = rr_valid && !(wr_valid && wr_st && !rr_st);
-    end else begin
-      use_rd = rr_valid && (!wr_valid || (rr_st && !wr_st));
-    end
+    // Batch direction first: its row commands prepare the next column commands. The halt
+    // (an input late in the cycle) applies here, after the picks, not to their requests.
+    q_valid      = (rr_valid || wr_valid) && !i_halt;
+    use_rd       = (mode_r == MODE_RD) ? rr_valid : !wr_valid;
     bk           = use_rd ? rr_bank : wr_bank;
     act          = use_rd ? rr_act : wr_act;
     ba_a         = bank_addr(bk);
     row_sel      = '0;
     row_sel_mnt  = 1'b0;
     row_sel_q    = 1'b0;
-    row_sel_st   = 1'b0;
     row_sel_q_wr = !use_rd;
     row_sel_qidx = use_rd ? 6'(rr_idx) : 6'(wr_idx);
     if (mnt_valid) begin
@@ -863,7 +786,6 @@ module ard_sched
       row_sel.bg    = ba_a.bg;
       row_sel.ba    = ba_a.ba;
       row_sel_q     = act;
-      row_sel_st    = act && (use_rd ? rr_st : wr_st);
     end else if (ec_found && !i_halt) begin
       ba_a          = bank_addr(ec_idx);
       row_sel.valid = 1'b1;
@@ -998,10 +920,6 @@ module ard_sched
     rq_issue_nxt   = col_nxt.valid && is_rd_cmd(col_nxt.cmd);
     wq_issue_nxt   = col_nxt.valid && is_wr_cmd(col_nxt.cmd);
     ack_nxt        = row_nxt.valid ? mnt_ack : '0;
-    // Starved entries' commands that reach the output register (the fast path never is one)
-    col_st_nxt     = col_nxt.valid && (((mode_r == MODE_RD) && rc_valid && rc_st) ||
-                                       ((mode_r == MODE_WR) && wc_valid && wc_st));
-    act_st_nxt     = row_nxt.valid && row_sel_st;
   end
 
   // DDR5: a two-phase command of this pick on phase 3 takes phase 0 of the next cycle
@@ -1076,44 +994,35 @@ module ard_sched
   assign wr_batch_full = (7'(i_wq_count) >= i_sched.wr_hi_wm) ||
                          (o_admit_hold && (wq_pend_cnt >= rq_pend_cnt));
 
-  // Starved entries and batches. A direction holds the batch while one of its starved entries
-  // is ready for its column command (a starved hit in a bank that lets it be served) or has
-  // just had its ACT (the row-hit tag follows one cycle later): no batch ends between a starved
-  // entry's ACT and its column command. A starved entry of the other direction ends the batch
-  // at once (the column commands already placed complete) when this direction holds nothing
-  // and either has no starved entry or the other direction's is ready: starved misses of both
-  // directions are prepared side by side by the row slot, and the batch goes to the first that
-  // can be served, so the batches do not alternate while neither can.
   always_comb begin
-    rd_st_hold = (rq_st_ready != '0) || (act_st_r[0] && !act_st_wr_r[0]) ||
-                 (act_st_r[1] && !act_st_wr_r[1]);
-    wr_st_hold = (wq_st_ready != '0) || (act_st_r[0] && act_st_wr_r[0]) ||
-                 (act_st_r[1] && act_st_wr_r[1]);
-  end
-
-  always_comb begin
-    logic sw_starve;
-    logic sw_batch;
     rd_waiting  = i_rq_pending != '0;
     wr_waiting  = i_wq_pending != '0;
     rd_starving = (i_rq_pending & i_rq_starved) != '0;
     wr_starving = (i_wq_pending & i_wq_starved) != '0;
     mode_nxt    = mode_r;
+    // A starved entry of the other direction ends the batch after STARVE_BATCH commands or
+    // STARVE_CYC cycles, whichever comes first, also when this direction has starved entries
+    // too, so that neither a long minimum batch nor a batch of slow commands holds a starved
+    // entry far past the starvation cap.
+    other_starving = (mode_r == MODE_RD) ? wr_starving : rd_starving;
     if (mode_r == MODE_RD) begin
-      sw_starve = wr_starving && !rd_st_hold && (wr_st_hold || !rd_starving);
-      sw_batch  = !rd_starving && (batch_cnt_r >= i_sched.rd_min_batch) && wr_batch_full;
-      if (wr_waiting && (!rd_waiting || sw_batch || sw_starve)) begin
+      if (wr_waiting && (!rd_waiting ||
+          ((batch_cnt_r >= i_sched.rd_min_batch) && wr_batch_full) ||
+          (wr_starving && ((batch_cnt_r >= STARVE_BATCH) || (starve_cyc_r >= STARVE_CYC))))) begin
         mode_nxt = MODE_WR;
       end
     end else begin
       // Without a write waiting the scheduler returns to read mode, so that an idle read is not
       // delayed by a mode switch.
-      sw_starve = rd_starving && !wr_st_hold && (rd_st_hold || !wr_starving);
-      sw_batch  = !wr_starving && (batch_cnt_r >= i_sched.wr_min_batch) &&
-                  (7'(i_wq_count) <= i_sched.wr_lo_wm);
-      if (!wr_waiting || (rd_waiting && (sw_batch || sw_starve))) begin
+      if (!wr_waiting || (rd_waiting &&
+          (((batch_cnt_r >= i_sched.wr_min_batch) && (7'(i_wq_count) <= i_sched.wr_lo_wm)) ||
+           (rd_starving && ((batch_cnt_r >= STARVE_BATCH) || (starve_cyc_r >= STARVE_CYC)))))) begin
         mode_nxt = MODE_RD;
       end
+    end
+    starve_cyc_nxt = '0;
+    if ((mode_nxt == mode_r) && other_starving) begin
+      starve_cyc_nxt = (starve_cyc_r != '1) ? starve_cyc_r + SCYC_W'(1) : starve_cyc_r;
     end
     batch_cnt_nxt = batch_cnt_r;
     if (mode_nxt != mode_r) begin
@@ -1132,9 +1041,7 @@ module ard_sched
       ack_r       <= '0;
       mode_r      <= MODE_RD;
       batch_cnt_r <= '0;
-      col_st_r    <= 1'b0;
-      act_st_r    <= '0;
-      act_st_wr_r <= '0;
+      starve_cyc_r <= '0;
       credit_r    <= CRD_W'(RD_RET_CREDITS);
       o_rq_issue_valid      <= 1'b0;
       o_wq_issue_valid      <= 1'b0;
@@ -1147,9 +1054,7 @@ module ard_sched
       ack_r       <= ack_nxt;
       mode_r      <= mode_nxt;
       batch_cnt_r <= batch_cnt_nxt;
-      col_st_r    <= col_st_nxt;
-      act_st_r    <= {act_st_r[0], act_st_nxt};
-      act_st_wr_r <= {act_st_wr_r[0], row_nxt_q_wr};
+      starve_cyc_r <= starve_cyc_nxt;
       credit_r    <= credit_nxt;
       o_rq_issue_valid      <= rq_issue_nxt;
       o_wq_issue_valid      <= wq_issue_nxt;

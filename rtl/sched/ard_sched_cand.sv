@@ -8,7 +8,7 @@
 // bank: this is the only place where an entry looks at per-bank state. The entry of the
 // column command in the output register is not a candidate (the queue still shows it pending).
 // Registered per entry: column candidate, ACT candidate, PRE candidate (each with its class
-// bit), starved, starved or in retry, aged (starved or past starve_prep), urgent.
+// bit), starved, starved or in retry, urgent.
 // Latency: one cycle (registered outputs; o_cand_hit is combinational for the summaries).
 // Handshakes: none.
 module ard_sched_cand
@@ -25,7 +25,6 @@ module ard_sched_cand
   input  logic [N-1:0]                         i_row_hit,
   input  logic [N-1:0]                         i_open,       // the entry's bank is open
   input  logic [N-1:0]                         i_starved,
-  input  logic [N-1:0]                         i_aged,       // starved or past starve_prep
   input  logic [N-1:0]                         i_urgent,
   input  logic [N-1:0][CFG.NUM_GBANKS-1:0]     i_bank_oh,
   input  logic [N-1:0][N-1:0]                  i_same_older, // [j][i]: same bank, j older
@@ -43,7 +42,6 @@ module ard_sched_cand
   output logic [N-1:0]                         o_pre,
   output logic [N-1:0]                         o_starved,
   output logic [N-1:0]                         o_cls_x,      // starved or in retry
-  output logic [N-1:0]                         o_aged,
   output logic [N-1:0]                         o_urgent
 );
 
@@ -103,7 +101,6 @@ module ard_sched_cand
   always_ff @(posedge i_clk) begin
     o_starved <= i_starved;
     o_cls_x   <= i_starved | i_retry;
-    o_aged    <= i_aged;
     o_urgent  <= i_urgent;
   end
 

@@ -5,15 +5,14 @@
 // power-down, halt) into eligibility bits per class of entry, so that an entry needs one
 // lookup by its bank index in stage 2 and no entry reads a multi-bit bank state:
 //   column, entry not starved (col_n) or starved (col_s): bank open, column command not
-//            blocked, rank not blocked; while the bank's starved owner (ard_sched_own) needs
-//            a new row, only starved entries of the owner direction (its starved hits);
-//   row, entry not starved and not in retry (row_n): only in a bank without a starved owner:
-//            ACT of a closed bank, or PRE of an open bank when no hit that could be served
-//            is pending (FR-FCFS: hits of this queue and of the batch direction);
-//   row, entry starved or in retry (row_x): not in a bank owned by the other direction: ACT
-//            of a closed bank, or PRE of an open bank when no starved hit of the owner (this
-//            queue) is pending (two starved entries of one bank never close each other's row;
-//            a retry forces the row to be reopened).
+//            blocked, rank not blocked; entries that are not starved also wait while a starved
+//            entry of the batch direction needs a new row for the bank;
+//   row, entry not starved and not in retry (row_n): ACT of a closed bank (same starved-row
+//            rule), or PRE of an open bank when no hit that could be served is pending
+//            (FR-FCFS: hits of this queue and of the batch direction);
+//   row, entry starved or in retry (row_x): ACT of a closed bank, or PRE of an open bank when
+//            no starved hit is pending (two starved entries of one bank never close each
+//            other's row in turn; a retry forces the row to be reopened).
 // The bank's candidates of stage 1 are its oldest pending hit and its oldest pending miss; the
 // oldest is the longest waiting, so a candidate is starved exactly when the bank has a starved
 // entry of its kind, and o_el_hit / o_el_miss give the class bit that applies to it
@@ -34,10 +33,7 @@ module ard_sched_elig
   input  logic [CFG.NUM_GBANKS-1:0]           i_open,
   input  logic [CFG.NUM_GBANKS-1:0]           i_hit_block,  // a hit that holds the row
   input  logic [CFG.NUM_GBANKS-1:0]           i_hit_starved,// a starved hit holds the row
-  // Per bank: starved owner (ard_sched_own) is this queue or the other one; it needs a new row
-  input  logic [CFG.NUM_GBANKS-1:0]           i_own_this,
-  input  logic [CFG.NUM_GBANKS-1:0]           i_own_other,
-  input  logic [CFG.NUM_GBANKS-1:0]           i_need_row,
+  input  logic [CFG.NUM_GBANKS-1:0]           i_row_starved,// a starved entry needs a new row
   input  logic [CFG.NUM_GBANKS-1:0]           i_own_hit_st, // this queue: a starved hit
   input  logic [CFG.NUM_GBANKS-1:0]           i_own_row_st, // this queue: a starved miss
   input  logic [CFG.NUM_GBANKS-1:0]           i_ap,         // column command closes the row
@@ -87,10 +83,8 @@ module ard_sched_elig
   // Column commands
   always_comb begin
     for (int b = 0; b < NB; b++) begin
-      logic col_ok;
-      col_ok       = i_open[b] && !i_col_ok[b].blocked && !i_col_block[rank_of(b)];
-      col_s_nxt[b] = col_ok && !(i_own_other[b] && i_need_row[b]);
-      col_n_nxt[b] = col_ok && !i_need_row[b];
+      col_s_nxt[b] = i_open[b] && !i_col_ok[b].blocked && !i_col_block[rank_of(b)];
+      col_n_nxt[b] = col_s_nxt[b] && !i_row_starved[b];
     end
   end
 
@@ -102,13 +96,9 @@ module ard_sched_elig
       act_ok           = !i_open[b] && !i_act_ok[b].blocked && !i_act_block[rank_of(b)] &&
                          !i_row_block[rank_of(b)];
       pre_ok           = i_open[b] && !i_pre_ok[b].blocked && !i_row_block[rank_of(b)];
-      // In an owned bank the owner's starved hits alone hold the row
-      act_s_nxt[b]     = act_ok && !i_own_other[b];
-      row_x_nxt[b]     = !i_own_other[b] &&
-                         (act_ok || (pre_ok && !(i_own_this[b] ? i_own_hit_st[b] :
-                                                                 i_hit_starved[b])));
-      row_n_nxt[b]     = !i_own_this[b] && !i_own_other[b] &&
-                         (act_ok || (pre_ok && !i_hit_block[b]));
+      act_s_nxt[b]     = act_ok;
+      row_x_nxt[b]     = act_ok || (pre_ok && !i_hit_starved[b]);
+      row_n_nxt[b]     = (act_ok && !i_row_starved[b]) || (pre_ok && !i_hit_block[b]);
       row_phase_nxt[b] = i_open[b] ? i_pre_ok[b].phase : i_act_ok[b].phase;
     end
   end

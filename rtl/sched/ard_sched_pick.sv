@@ -9,9 +9,8 @@
 // own global bank index with that command's (rank and bank group by the configuration's bank
 // organization, gb_rank and gb_group); no entry reads per-bank state here. Two age pickers grant
 // one column and one row candidate (ACT or PRE) with the priority of the architecture: starved
-// oldest first, then aged (past the preparation age starve_prep) oldest first, then urgent QoS
-// oldest first, then oldest (the request vector is narrowed to the highest class present, the
-// classes tested side by side, then one age pick over the queue's age matrix). The pick yields
+// oldest first, then urgent QoS oldest first, then oldest (the request vector is narrowed to
+// the highest class present, then one age pick over the queue's age matrix). The pick yields
 // the entry index and its bank index (the bank index for the row/column conflict and the
 // bank's attributes); the command's row and column address are read by the index after the
 // output register (ard_sched_out).
@@ -34,7 +33,6 @@ module ard_sched_pick
   input  logic [N-1:0]                        i_pre,
   input  logic [N-1:0]                        i_starved,
   input  logic [N-1:0]                        i_cls_x,     // starved or in retry
-  input  logic [N-1:0]                        i_aged,      // starved or past starve_prep
   input  logic [N-1:0]                        i_urgent,
   // Queue view (current)
   input  logic [N-1:0]                        i_pending,
@@ -65,13 +63,11 @@ module ard_sched_pick
   output logic                                o_col_valid,
   output logic [$clog2(N)-1:0]                o_col_idx,
   output logic [$clog2(CFG.NUM_GBANKS)-1:0]   o_col_bank,
-  output logic                                o_col_starved, // the winner is starved
   // Row pick
   output logic                                o_row_valid,
   output logic [$clog2(N)-1:0]                o_row_idx,
   output logic [$clog2(CFG.NUM_GBANKS)-1:0]   o_row_bank,
-  output logic                                o_row_act,     // 1: ACT, 0: PRE
-  output logic                                o_row_starved  // the winner is starved
+  output logic                                o_row_act      // 1: ACT, 0: PRE
 );
 
   localparam int unsigned NR = CFG.NUM_RANKS;
@@ -203,14 +199,11 @@ module ard_sched_pick
     row_req = act_req | pre_req;
   end
 
-  // Priority: the highest class present (starved, then aged, then urgent, then any), then age.
-  // The three class tests are side by side OR trees; only the selection is a priority mux.
+  // Priority: the highest class present (starved, then urgent, then any), then age
   function automatic logic [N-1:0] narrow(input logic [N-1:0] req, input logic [N-1:0] st,
-                                          input logic [N-1:0] ag, input logic [N-1:0] ur);
+                                          input logic [N-1:0] ur);
     if ((req & st) != '0) begin
       return req & st;
-    end else if ((req & ag) != '0) begin
-      return req & ag;
     end else if ((req & ur) != '0) begin
       return req & ur;
     end
@@ -222,7 +215,7 @@ module ard_sched_pick
   ard_age_pick #(
     .N(N)
   ) u_col_pick (
-    .i_req       (narrow(col_req, i_starved, i_aged, i_urgent)),
+    .i_req       (narrow(col_req, i_starved, i_urgent)),
     .i_older     (i_older),
     .o_gnt       (col_gnt),
     .o_gnt_idx   (o_col_idx),
@@ -232,7 +225,7 @@ module ard_sched_pick
   ard_age_pick #(
     .N(N)
   ) u_row_pick (
-    .i_req       (narrow(row_req, i_starved, i_aged, i_urgent)),
+    .i_req       (narrow(row_req, i_starved, i_urgent)),
     .i_older     (i_older),
     .o_gnt       (row_gnt),
     .o_gnt_idx   (o_row_idx),
@@ -254,9 +247,7 @@ module ard_sched_pick
       o_col_bank[b] = |col_bit;
       o_row_bank[b] = |row_bit;
     end
-    o_row_act     = (row_gnt & act_req) != '0;
-    o_col_starved = (col_gnt & i_starved) != '0;
-    o_row_starved = (row_gnt & i_starved) != '0;
+    o_row_act   = (row_gnt & act_req) != '0;
     o_col_valid = col_any;
     o_row_valid = row_any;
   end

@@ -236,7 +236,6 @@ module ard_channel
   logic [RD-1:0][AXI_QOS_W-1:0]  rq_qos;
   logic [RD-1:0][RD-1:0]         rq_older;
   logic [RD-1:0]                 rq_starved;
-  logic [RD-1:0]                 rq_prep;
   logic [CFG.RQ_IDX_W:0]         rq_count;
   logic [CFG.RQ_IDX_W-1:0]       rq_lookup_idx;
   rd_kind_e                      rq_lookup_kind;
@@ -273,7 +272,6 @@ module ard_channel
   logic [WD-1:0][AXI_QOS_W-1:0]  wq_qos;
   logic [WD-1:0][WD-1:0]         wq_older;
   logic [WD-1:0]                 wq_starved;
-  logic [WD-1:0]                 wq_prep;
   logic [CFG.WQ_IDX_W:0]         wq_count;
   logic                          wq_rmw_valid;
   logic                          wq_rmw_done_valid;  // the write path merged an RMW old line
@@ -383,7 +381,6 @@ module ard_channel
     .o_older               (rq_older),
     .o_same_older          (rq_same_older),
     .o_starved             (rq_starved),
-    .o_prep                (rq_prep),
     .o_count               (rq_count),
     .i_issue_valid         (rq_issue_valid),
     .i_issue_idx           (rq_issue_idx),
@@ -446,7 +443,6 @@ module ard_channel
     .o_older               (wq_older),
     .o_same_older          (wq_same_older),
     .o_starved             (wq_starved),
-    .o_prep                (wq_prep),
     .o_count               (wq_count),
     .i_issue_valid         (wq_issue_valid),
     .i_issue_idx           (wq_issue_idx),
@@ -696,7 +692,6 @@ module ard_channel
     .i_rq_older            (rq_older),
     .i_rq_same_older       (rq_same_older),
     .i_rq_starved          (rq_starved),
-    .i_rq_prep             (rq_prep),
     .i_rq_count            (rq_count),
     .i_rq_ins_valid        (rq_ins_valid),
     .i_rq_ins_idx          (rq_alloc_idx),
@@ -711,7 +706,6 @@ module ard_channel
     .i_wq_older            (wq_older),
     .i_wq_same_older       (wq_same_older),
     .i_wq_starved          (wq_starved),
-    .i_wq_prep             (wq_prep),
     .i_wq_count            (wq_count),
     .i_act_ok              (tm_act_ok),
     .i_pre_ok              (tm_pre_ok),
