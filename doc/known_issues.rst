@@ -20,14 +20,16 @@ Failing tests
 Each is listed in ``dv/tests/known_issues.txt``; "full list only" marks a run that ``make
 test`` (the CI tier) does not hold and ``make regress`` does.
 
-* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command 186
-  cycles (reads 170, writes 186) against the target of 160 with a starvation cap of 128, with
-  the bank owner of starved entries, the immediate batch end and the aged pick class from
-  ``starve_prep`` (tree ``634c5a8``, ``dv/run_tests.py --only top.server_rdimm.perf_starve``);
-  179 cycles with the bank owner alone, 286 before it; the scheduler page's argument covers a
-  starved entry that owns its bank, not a second starved entry of another row of the same bank
-  ahead of it, and the admission limit is a total, not per bank (``doc/units/sched.rst``,
-  "Starvation bound under full load"); three attempts.
+* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command
+  above the target of 160 cycles with a starvation cap of 128 (286 cycles, reads 242, writes 286,
+  with the earlier form of the test on tree ``e69c2bc``; the test now also measures the posted
+  writes, after the DRAM is idle); a starved write and a starved read of one bank and different
+  rows close each other's row across batch switches (``doc/units/sched.rst``, "Starvation bound
+  under full load"). A scheduler with a bank owner for starved entries, an immediate batch end
+  and an aged pick class reached 179 to 195 cycles in three forms (trees ``f67ba07`` to
+  ``634c5a8`` of its branch) but failed the server-rdimm ``qos`` test (port 0 at AxQOS 15 served
+  fewer lines than port 1 at AxQOS 0, also with urgency ahead inside the starved class), so it is
+  not in this tree; not fixed.
 * ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5, 184 cycles (reads
   163, writes 184) against 160 (tree ``63fe2c9``); a starved miss behind a write's recovery
   takes about 40 cycles at DDR5, more than the 32-cycle margin; not analysed further.
@@ -50,8 +52,8 @@ test`` (the CI tier) does not hold and ``make regress`` does.
 Missed targets
 --------------
 
-* Starvation bound: 186 cycles at server-rdimm and 184 at server-ddr5 against 160
-  (``perf_starve``, ``ddr5_perf_starve``, above).
+* Starvation bound: missed at server-rdimm and server-ddr5 (``perf_starve``,
+  ``ddr5_perf_starve``, above).
 * 2:1 read/write mix at server-ddr5: 72.22 % against 75 % (``ddr5_perf_rw``, above).
 * CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
   not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
@@ -106,12 +108,9 @@ server-ddr5 is the next release's configuration; these parts of it are not built
 Weaknesses found by reasoning
 -----------------------------
 
-* Scheduler priority: starved entries are taken urgent first (AxQOS 8..15), then oldest, where
-  the architecture page orders starved entries by age alone; with the age order alone the
-  bank-owner scheduler failed the server-rdimm ``qos`` test (most entries starve under its
-  saturating load, and AxQOS then lost its effect), so a non-urgent starved entry can wait
-  behind younger urgent starved ones (``doc/units/sched.rst``, "Priority and selection").
-
+* ``SCHED_RETIRE.starve_prep`` (the early-preparation age, reset 96) is read by no unit in this
+  tree: the preparation it is for was part of the bank-owner scheduler that was taken out; the
+  scheduler bench writes it.
 * Monitor, 2x / 4x refresh rule: its REF count follows the commands it lets pass, so a REF that
   the DRAM ignored after a CA parity error and the recovery re-issued is counted twice, and a
   later self-refresh exit can ask for extra REFs that the DRAM does not need (an ACT after it

@@ -536,8 +536,7 @@ Scheduler (sched)
      - RW
      - 0x00600010
      - [11:0] cycles after a write's data left before the entry retires, [27:16] early
-       preparation age (cycles): a request that has waited this long has its bank prepared for
-       it ahead of the starvation cap (``doc/units/sched.rst``, "Starvation bound")
+       preparation age (cycles), read by no unit in this release (``doc/known_issues.rst``)
 
 QoS and bandwidth credits (qos)
 ===============================

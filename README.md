@@ -43,11 +43,8 @@ subchannels (server-ddr5) is partly built for the next release.
   scrub reads, starvation counters that pause while the entry's rank refreshes.
 - **Scheduler** (`ard_sched`): two-stage FR-FCFS over bank groups and ranks, one row and one
   column command per cycle on their earliest legal DFI phases, read/write batching, starvation
-  cap with a bank owner for starved entries (no other entry's ACT or PRE to the bank until its
-  column command), an immediate batch end for a starved entry of the other direction, an
-  early-preparation age (`starve_prep`) that orders the picks, admission throttle, open /
-  closed / adaptive page policy, gear-down, read credits; DDR5 two-phase command placement at
-  server-ddr5.
+  cap with admission throttle, open / closed / adaptive page policy, gear-down, read credits;
+  DDR5 two-phase command placement at server-ddr5.
 - **Timing engine** (`ard_timing`, `ard_timing_ddr5`): every DDR4 bank, bank-group and rank
   constraint (at DDR5, those of the commands built) from registers, counted in nCK, answers
   registered per bank and phase.
