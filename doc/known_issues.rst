@@ -30,9 +30,10 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   ``634c5a8`` of its branch) but failed the server-rdimm ``qos`` test (port 0 at AxQOS 15 served
   fewer lines than port 1 at AxQOS 0, also with urgency ahead inside the starved class), so it is
   not in this tree; not fixed.
-* ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5, 184 cycles (reads
-  163, writes 184) against 160 (tree ``63fe2c9``); a starved miss behind a write's recovery
-  takes about 40 cycles at DDR5, more than the 32-cycle margin; not analysed further.
+* ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5 above 160 cycles (184
+  cycles, reads 163, writes 184, with the bank-owner scheduler on tree ``63fe2c9``; not measured
+  with the scheduler of this tree); a starved miss behind a write's recovery takes about 40
+  cycles at DDR5, more than the 32-cycle margin.
 * ``unit.sched.s1``, ``unit.sched.s2``, ``unit.sched.s3``, ``unit.sched.s4``, ``unit.sched5.s1``,
   ``unit.sched5.s2``, ``unit.sched5.s3``, ``unit.sched5.s4``, ``unit.sched5.s5``,
   ``unit.sched5.s6``, ``unit.sched5.s7`` and ``unit.sched5.s8``: the
