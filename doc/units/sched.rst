@@ -243,6 +243,31 @@ one such round trip misses 160.
   late for a bound of the cap plus 32 cycles at this load: the protection can only order the
   entries once they are already late.
 
+Forms tried against the bound (built, measured with ``dv/run_tests.py --tier full --only
+top.server_rdimm.perf_``, not in this tree):
+
+* Bank owner: a bank with a starved entry gets one owner direction (the first to starve); only
+  the owner's starved entries get an ACT or PRE to the bank, and while the owner needs a new row
+  no other entry gets a column command to the open row; a starved entry of the other direction
+  ends the batch at once (not between a starved ACT and its column command); the row slot takes
+  a starved entry's row command first. Largest queue wait 179 cycles; with an aged pick class
+  from ``starve_prep`` (reset 96) ahead of urgent QoS 186 cycles (``perf_seq`` 99.62 %,
+  ``perf_rw_crc`` 76.92 %, ``perf_rand2r`` 85.26 %, idle 10, corrected 18: met); with the owner,
+  the classes and the protection at ``starve_prep`` 214 cycles; on the integration tree with the
+  tests' idle-DRAM measurement 184 to 195 cycles. Every form failed the server-rdimm ``qos``
+  test (port 0 at AxQOS 15 got fewer lines than port 1 at AxQOS 0: 5,543 against 5,571; 5,601
+  against 5,616 with the aged class below urgency and urgency first among starved entries), so
+  none is in this tree. The argument for the owner form: a starved entry that owns its bank is
+  served within the cap plus about 30 cycles at DDR4 (PRE after tRAS or write recovery, tRP,
+  ACT, tRCD, the column command, the pipeline) and about 40 at DDR5; a second starved entry of
+  another row of the same bank ahead of it, and the DDR5 write recovery, exceed the 32-cycle
+  margin.
+* Admission: a limit of an eighth of the cap (16 at 128) instead of a quarter: 151 cycles (met)
+  with the bank owner, but ``perf_rw_crc`` 53.78 % and ``perf_seq`` 91.19 %; an eighth only
+  while a pending entry is aged: 171 cycles, ``perf_rw_crc`` 71.23 %. A total limit trades the
+  bound against the write batches' throughput; a per-bank limit (one bank serves one row miss
+  per tRC) is not built.
+
 What would meet the bound (not built, not measured): a starved miss of one direction must not
 close a row that a starved entry of the other direction has opened (the older starved entry of
 the bank owns it until its column command, and the batch does not end between that entry's
