@@ -21,9 +21,9 @@ Each is listed in ``dv/tests/known_issues.txt``; "full list only" marks a run th
 test`` (the CI tier) does not hold and ``make regress`` does.
 
 * ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command
-  above the target of 160 cycles with a starvation cap of 128 (286 cycles, reads 242, writes 286,
-  with the earlier form of the test on tree ``e69c2bc``; the test now also measures the posted
-  writes, after the DRAM is idle); a starved write and a starved read of one bank and different
+  245 cycles against the target of 160 with a starvation cap of 128 (``dv/run_tests.py --tier ci
+  --only top.server_rdimm.perf_``, tree ``061840b``; 286 cycles with the earlier form of the test,
+  which did not measure the posted writes left after the traffic); a starved write and a starved read of one bank and different
   rows close each other's row across batch switches (``doc/units/sched.rst``, "Starvation bound
   under full load"). A scheduler with a bank owner for starved entries, an immediate batch end
   and an aged pick class reached 179 to 195 cycles in three forms (trees ``f67ba07`` to

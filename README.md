@@ -162,7 +162,7 @@ in both and are reported, and only an unexpected result fails the run (`doc/test
 ## Measured results
 
 Performance at server-rdimm, the test plan's DDR4-3200 timing set, refresh on (`perf_*`
-tests, `PERF` lines; `dv/run_tests.py --only top.server_rdimm`, tree `e6aa073`):
+tests, `PERF` lines; `dv/run_tests.py --tier ci --only top.server_rdimm.perf_`, tree `061840b`):
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -171,11 +171,19 @@ tests, `PERF` lines; `dv/run_tests.py --only top.server_rdimm`, tree `e6aa073`):
 | random reads over two ranks, < 10 % row hits | >= 50 % | 85.26 % (met) | perf_rand2r |
 | idle row-hit clean read beyond the PHY read latency | <= 12 cycles | 10 cycles (met) | perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 20 cycles | 18 cycles (met) | perf_idle_lat |
-| largest wait, queue insertion to column command, cap 128 | <= 160 cycles | 286 cycles (missed) | perf_starve |
+| largest wait, queue insertion to column command, cap 128 | <= 160 cycles | 245 cycles (missed) | perf_starve |
 
-At server-ddr5 (`dv/run_tests.py --tier full --only top.server_ddr5`, tree `63f596d`):
-sequential reads 53.79 % of cycles with data over both subchannels (target >= 90 %, missed,
-`ddr5_perf_seq`); the other server-ddr5 figures have no test yet.
+At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refresh on
+(`dv/run_tests.py --only top.server_ddr5.ddr5_perf`, tree `ef69925`, the bank-hashed map):
+
+| figure | target | measured | test |
+|---|---|---|---|
+| sequential reads from four ports | >= 90 % | 92.92 % (met) | ddr5_perf_seq |
+| random reads over two ranks, < 10 % row hits | >= 50 % | 82.14 % (met) | ddr5_perf_rand2r |
+| 2:1 read/write, without write CRC (not built) | >= 75 % | 72.22 % (missed) | ddr5_perf_rw |
+| idle row-hit clean read beyond the PHY read latency | <= 13 cycles | 12 cycles (met) | ddr5_perf_idle_lat |
+| corrected line beyond the PHY read latency | <= 21 cycles | 20 cycles (met) | ddr5_perf_idle_lat |
+| largest wait, cap 128 | <= 160 cycles | 184 cycles (missed; tree `63fe2c9`, another scheduler) | ddr5_perf_starve |
 
 Decoder (`unit.ecc_dec`, one line into an empty decoder): clean line 0 added cycles, erasures
 only 6, slow path 7 to 8; erasure-only lines one per cycle, slow-path lines at most 4 cycles
@@ -183,10 +191,11 @@ apart.
 
 Checks (each on the tree named; `doc/testplan.rst`, "CI and regression"):
 
-- `bash .ci/run` from a clean clone, tree `3f82d73`: lint, test, elab and formal passed; 244
-  of 247 test runs passed, the 3 failures as listed then; 12,516 CPU s.
-- `make formal` (tree `d2392fd`): every task PASS, 2 min 12 s of wall time.
-- `make mutants` (trees `c56f39e` and `0f7438a`, clean): 30 killed, 0 survived, 0 waived.
+- `bash .ci/run` from a clean clone of the integration tree `52dc872`: elab and formal passed,
+  12,064 CPU s (101 minutes on 2 cores by CPU time); its failures led to two changes being taken
+  out (`doc/testplan.rst`); the landed tree's own CI run is the one after this commit.
+- `make formal` (tree `3bdd670`): 20 of 20 tasks PASS.
+- `make mutants` (tree `b967ad6`, clean): 30 killed, 0 survived, 0 waived.
 - `make coverage`: not run whole on the current tree (`doc/known_issues.rst`).
 
 Synthesis and layout on ASAP7 (`doc/units/synthesis.rst`): `make synth` (server-rdimm, every
@@ -194,10 +203,10 @@ unit of the top level, `SYNTH_JOBS=2 SYNTH_TIMEOUT=7200`, tree `9c973c3`): all 1
 no negative setup or hold slack at 2500 ps before placement (the largest `ard_port` 132,711
 cells, +482.6 ps; the tightest `ard_sched` 123,009 cells, +159.2 ps). The automotive-x8 top
 level flat (`ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8 f3ea78b`): 455,022 cells,
-+676.1 ps setup, +48.4 ps hold. `make pnr`: 4 of the 16 automotive-x8 units routed with no DRC
++676.1 ps setup, +48.4 ps hold. `make pnr`: 6 of the 16 automotive-x8 units routed with no DRC
 violation and positive setup and hold slack at both corners (`ard_scrub`, `ard_dfi_cmd`,
-`ard_safety`; `ard_timing` with setup at WC and hold at BC recorded only); the others have no
-routed figure. `make xcheck` (tree `c343cfa`): all 31
+`ard_safety`, `ard_refresh` and `ard_errlog` on `45af7dc`; `ard_timing` with setup at WC and
+hold at BC recorded only); the others have no routed figure. `make xcheck` (tree `c343cfa`): all 31
 control outputs known for 2,000 cycles after reset, 31 unknown without reset. The two-channel
 top level and the DDR5 channel have not been synthesized.
 
