@@ -4,12 +4,16 @@
 #   clk       controller and DFI clock, 400 MHz   port i_clk
 #   aclk_<p>  AXI port p clock, 500 MHz           port i_aclk[p] (a unit: i_aclk)
 #   pclk      APB clock, 100 MHz                  port i_pclk
-# Input and output delays: 20% of the period of the port's clock, on every port but the clocks.
+# Input and output delays: at most 20% of the period of the port's clock and at least 0 (an
+# input may change right after its clock edge; an output is held by no more than the receiving
+# flop's own hold time, which the receiving side's constraints carry), on every port but the
+# clocks and the raw resets.
 
 set clk_period  2500
 set aclk_period 2000
 set pclk_period 10000
 set io_pct      0.2
+set io_min_delay 0
 
 # ---------------------------------------------------------------------------------------------
 # Clocks
@@ -137,12 +141,15 @@ foreach port [all_inputs] {
     continue
   }
   set clock_name [ard_port_clock $port]
-  set_input_delay [expr {$io_pct * [ard_clock_period $clock_name]}] -clock $clock_name $port
+  set_input_delay -max [expr {$io_pct * [ard_clock_period $clock_name]}] -clock $clock_name $port
+  set_input_delay -min $io_min_delay -clock $clock_name $port
 }
 
 foreach port [all_outputs] {
   set clock_name [ard_port_clock $port]
-  set_output_delay [expr {$io_pct * [ard_clock_period $clock_name]}] -clock $clock_name $port
+  set_output_delay -max [expr {$io_pct * [ard_clock_period $clock_name]}] -clock $clock_name \
+    $port
+  set_output_delay -min $io_min_delay -clock $clock_name $port
 }
 
 # The raw reset inputs of the top level (i_aresetn[p], i_rst_n, i_presetn) are asynchronous to
