@@ -81,11 +81,11 @@ rank          ACT                        ACT (tRRD_S); four-activate history (tF
 rank          RD                         RD same rank (tCCD_S), WR same rank (CWL + 4 +
                                          tWTR_S, CRC: + 1 + crc_dm), RD other rank (4 + rtr_rd +
                                          rd_pre2), WR other rank (CWL + 4 (+1) + rtr_rd +
-                                         rd_pre2 - CL, at least 4)
+                                         rd_pre2 - CL; floor 4, not binding: below)
 rank          WR                         WR same rank (tCCD_S, at least 5 with CRC), WR
                                          other rank (4 (+1) + rtr_wr + wr_pre2), RD any rank
-                                         (CL + 4 + 2 - CWL + rtw_extra + rd_pre2 + wr_pre2,
-                                         at least 4)
+                                         (CL + 4 + 2 - CWL + rtw_extra + rd_pre2 + wr_pre2;
+                                         floor 4, not binding)
 rank          busy                       REF (tRFC of the refresh mode: tRFC1, tRFC2 or
                                          tRFC4), MRS (tMOD), ZQCS (tZQCS), ZQCL (tZQCL),
                                          PDX (tXP), SRX (tXS)
@@ -148,8 +148,18 @@ Delay conventions and decisions
 * A 2 nCK preamble adds one nCK where a new preamble must fit between two bursts: read to write
   (each preamble), rank switches (the preamble of the second burst), write to read across ranks.
 * Write to read across ranks: the read burst (with its preamble) may start rtr_rd nCK after the
-  end of the write burst; at least tCCD_S (4).
-* Every column command is at least 4 nCK after the previous one (one BL8 burst on the bus).
+  end of the write burst.
+* Column spacing. Column commands of one rank are at least tCCD_S (4 nCK) apart. A column
+  command to another rank is spaced only by the data-bus rules (rank switch, read to write,
+  write to read; test plan, "Data-bus rules"); of these only a RD after a WR of another rank
+  can come less than 4 nCK later. The counters load the rules above; their floor of 4 nCK never
+  binds, because a counter answers for commands at least three cycles (9 nCK) after the one
+  that loaded it. Within the two cycles that the scheduler has in flight, its floor
+  (``ard_sched_pkg``, ``kp_table``, ``wr_dr``) puts a RD at least CWL - CL + 4 (+1 with CRC) +
+  max(rtr_rd, rtr_wr) + rd_pre2 + 2 nCK after a WR of another rank, and at least 1 nCK (one
+  column command per cycle). At the test plan's set (CWL 16, CL 22, rtr_rd = rtr_wr = 2, 1 nCK
+  preambles, write CRC off) that minimum is 2 nCK, the read burst starting 4 nCK after the
+  write burst; with CWL 20 and rtr_rd 4 it is 8 nCK.
 * REF, MRS, ZQ, SRE and PDE wait until every bank of the rank is tRP past its last precharge
   (also for PDE, where DDR4 allows an earlier entry: conservative). Bank open/closed state
   is not tracked here: the scheduler sends rank commands only with all banks closed.
