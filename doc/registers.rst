@@ -204,7 +204,7 @@ Line-address bit *i* (0..30) takes AXI address bit ``sel[i]``; a selector of 63 
    * - 0x100
      - AMAP_SEL0
      - RW
-     - 0x0C2CA248 / 0x0E34C2CA
+     - 0x0C2CA248 / 0x0B289207
      - line bits 0..4: bit 0 in [5:0], bit 1 in [11:6], .. bit 4 in [29:24]
    * - 0x104
      - AMAP_SEL1
