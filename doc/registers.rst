@@ -1106,7 +1106,9 @@ Ranks beyond the configuration read 0.
      - REF_RANKr_REF_CNT
      - RO
      - 0x00000000
-     - [31:0] REF commands issued
+     - [31:0] REF commands of the refresh manager that the scheduler issued, counted at the
+       clock edge that puts the REF on the DFI (the scheduler's acknowledge); a REF that the
+       command monitor blocks counts, one that an ALERT_n recovery re-issues does not
    * - 0x62C + 16r
      - REF_RANKr_BUSY
      - RO
