@@ -139,8 +139,11 @@ with DECERR outside it), splits INCR, WRAP and FIXED bursts into lines in transa
 assembles W beats into lines with a byte mask and byte parity. AXI address parity (one even
 parity bit per byte of AxADDR) is checked at decode: a read with an address parity error is
 answered SLVERR without a DRAM access; a write is written poisoned and answered SLVERR. A W
-data parity error poisons its line and answers SLVERR. Exclusive accesses are answered OKAY
-(exclusive access is not supported). Each line request carries even parity over each byte of
+data parity error poisons its line and answers SLVERR. Exclusive accesses (AxLOCK) are
+checked against the AXI exclusive rules at decode (a break: SLVERR, no DRAM access) and served
+by the arbiter's exclusive monitor: EXOKAY for the clean beats of an exclusive read and for a
+passing exclusive write, OKAY with nothing written for a failing one (``doc/units/port.rst``,
+"Exclusive accesses"; ``doc/units/arb.rst``, "Exclusive monitor"). Each line request carries even parity over each byte of
 its line address, generated after the map and checked where the address is folded.
 
 Reorder buffer: per port, ``ROB_SLOTS`` line slots in the controller domain, allocated from a
