@@ -114,6 +114,9 @@ of control blocks with the same properties bound into every simulation, and a mu
 Top modules `ard_ddrc_server_rdimm`, `ard_ddrc_automotive_x8`, `ard_ddrc_server_ddr5`, file
 lists `rtl/ard_server_rdimm.f`, `rtl/ard_automotive_x8.f`, `rtl/ard_server_ddr5.f`; clocks,
 resets, ports and RAM macros in `doc/integration.rst`. Lint, elab and tests run on all three.
+Resets: every domain's reset (`i_aresetn[p]`, `i_rst_n`, `i_presetn`) is asserted together
+with the others, glitch-free, each held for at least three cycles of its running clock;
+assertion is asynchronous, release synchronous; a reset of one domain alone is not supported.
 
 ## Repository
 
