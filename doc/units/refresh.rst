@@ -199,7 +199,9 @@ The JEDEC DDR4 SDRAM standard (section "Refresh Command") allows at most 8 REF c
 postponed at any time, at most 8 issued in advance (pulled in), and at most 9 x tREFI between
 two surrounding REFs however many were pulled in before; in self-refresh the count of
 postponed and pulled-in REFs does not change, and the postponed REFs before entry and after
-exit together never exceed 8. The regular REF of the interval in progress may come anywhere
+exit together never exceed 8. Across a self-refresh only that count applies; the 9 x tREFI
+bound is between REFs with no self-refresh between them (the unit's interval count since the
+last REF restarts at the SRX). The regular REF of the interval in progress may come anywhere
 inside it: it is neither postponed nor pulled in. Refresh intervals start when the DRAM is
 initialized (section "Power-up and Initialization"): nothing is due during initialization.
 
@@ -373,12 +375,17 @@ Quiesce
    and the scrub unit idle, for 8 cycles in a row (a request taken just before the gate may still cross a port
    FIFO).
 3. Close: every rank issues PREA (a rank in power-down or self-refresh is closed), or SRE
-   with REF_CTRL.quiesce_sr. Refresh goes on meanwhile: without quiesce_sr, REF (pulled in on
-   the idle ranks, or due) and the periodic ZQCS are the only commands while acknowledged;
-   with it, none. The scrub unit inserts no patrol read while the ports are gated, and its
-   busy output (write-backs scheduled or in the arbiter, a running fill) counts as a busy
-   port in step 2, so scheduled demand and patrol write-backs are written before the
-   acknowledge (``doc/units/scrub.rst``, "Quiesce").
+   with REF_CTRL.quiesce_sr. Refresh goes on meanwhile. Without quiesce_sr the commands while
+   acknowledged are REF (pulled in on the idle ranks, or due; every bank is closed, so no drain
+   PREA precedes it) and the periodic ZQCS, the PDX of a rank left in power-down that needs
+   one of them, self-refresh entry and exit by REF_SR_IDLE or REF_PWR_CTRL.sr_req (with the
+   REFs and the ZQ that they need), what software asks for (REF_CMD, MRS_CMD, the MPR read of
+   MPR_CMD), the PREA of every populated rank before a PHY update whose type UPD_CTRL
+   precharges, and the PREA of an ALERT_n recovery with the REF, MRS and ZQ that it re-issues;
+   no PDE and no queue command. With quiesce_sr, none. The scrub unit inserts no patrol read
+   while the ports are gated, and its busy output (write-backs scheduled or in the arbiter, a
+   running fill) counts as a busy port in step 2, so scheduled demand and patrol write-backs
+   are written before the acknowledge (``doc/units/scrub.rst``, "Quiesce").
 4. ``o_quiesce_ack`` high. Release (request low, also before the ack): the ranks may leave
    self-refresh, the ports reopen, the ack falls when every port has resumed.
 
