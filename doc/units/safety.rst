@@ -54,14 +54,21 @@ Start and skip (product behaviour). The list starts by itself after reset (step 
 registers that hold it reset with the controller, so software that needs other values writes
 them and then INIT_CTRL.start: a running list then restarts from step 0 at its next step
 boundary, and a WAIT in progress ends at once (the default list is in its 200 us RESET_n-low
-wait for the first 80,000 cycles, so programming and starting takes no extra time).
+wait for the first 80,000 cycles, so programming and starting takes no extra time). The
+running list fetches each step when it reaches it, so a step written before its fetch runs in
+that list (one written during the PHY handshake, for example); a list written while the default
+list waits in step 1 (INIT_STATUS[7:4] = 1), with the start written within that wait, does not
+run before INIT_CTRL.start.
 DFI_CTRL.init_skip = 1 (the DRAM was initialized outside the controller, for example by the PHY)
 ends the list at its next step boundary, again ending a WAIT at once: RESET_n goes high, CKE high
-on every populated rank, INIT_STATUS.skipped and done are set and traffic is released. The
-test bench's common setup writes init_skip = 1 (``dv/tests/ard_test_base.svh``); the bring-up
-test (``ard_test_init``) writes a short list and start instead. A command step (MRS, RCW,
-ZQCL) and DFI_HS always complete before a skip or restart takes effect. With init_skip still
-set, start ends the list again at once.
+on every populated rank, INIT_STATUS.skipped and done are set and traffic is released. For a
+DRAM initialized outside the controller, init_skip is written before dfi_init_complete, and the
+PHY, which owns the DFI until then, must not pass the controller's dfi_reset_n, low from reset
+through the handshake, to the DRAM; the list then ends at its first fetch and dfi_reset_n rises
+4 cycles after dfi_init_complete rises. The test bench's common setup writes init_skip = 1
+(``dv/tests/ard_test_base.svh``); the bring-up test (``ard_test_init``) writes a short list
+and start instead. A command step (MRS, RCW, ZQCL) and DFI_HS always complete before a skip or
+restart takes effect. With init_skip still set, start ends the list again at once.
 
 Run-time MRS. After done, INIT_CTRL.mrs issues MRS_CMD (mode register 0..7, 7 being the RDIMM
 control word) to one rank through the maintenance port; the scheduler closes the rank's banks
