@@ -169,7 +169,8 @@ without reaching the case.
 Performance targets and their measurement
 =========================================
 
-All at server-rdimm, fixed timing set, refresh on (``ref_en``), ECC and address folding on.
+All at server-rdimm, fixed timing set, refresh on (``ref_en``), ECC and address folding on,
+at the integration page's clocks (AXI ports 500 MHz, controller and DFI 400 MHz).
 
 Data-bus utilization is ``(rd_data_phases + wr_data_phases) / (4 x cycles)`` counted by the
 device model, which is data beats / (8 x cycles) since every phase carries two beats; write-CRC
