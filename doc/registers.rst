@@ -670,7 +670,11 @@ ECC, refresh, injection (ecc, refr, inject)
      - INJ_ADDR
      - RW
      - 0x00000000
-     - [30:0] line address of the address match (write-path kinds 0, 1, 2, 4)
+     - [30:0] line address of the address match (write-path kinds 0, 1, 2, 4); at server-ddr5
+       the controller line address of the DDR5 page (``doc/units/ddr5.rst``, "Controller line
+       address and commands at server-ddr5"; its [31], the subchannel, is not stored), of
+       which the match compares the global bank index [30:25] and the column [6:0], not the
+       row, on the writes of either subchannel (kinds 0, 1, 2)
    * - 0x448
      - INJ_SKIP
      - RW
@@ -1583,7 +1587,9 @@ Error log
      - ELOG_FIRST_ADDR
      - RO
      - 0x00000000
-     - expected line address of the first record
+     - expected line address of the first record (the line bits of the address map; at
+       server-ddr5 the controller line address of the DDR5 page, [31] subchannel:
+       ``doc/units/ddr5.rst``, "Controller line address and commands at server-ddr5")
    * - 0x824
      - ELOG_FIRST_SYN0
      - RO
@@ -1635,7 +1641,8 @@ Error log
      - ELOG_FIRST_ADDR_RX
      - RO
      - 0x00000000
-     - reconstructed received line address (ADDR, POISON; else the expected one)
+     - reconstructed received line address (ADDR, POISON; else the expected one), in the
+       layout of ELOG_FIRST_ADDR
    * - 0x84C
      - ELOG_FIRST_POS0
      - RO
