@@ -43,9 +43,11 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   (figures in the runner's log and ``doc/units/sched.rst``, "Unit bench"); the one-bank case
   cannot be met with a total admission limit (one bank serves one row miss per tRC).
 * ``top.server_ddr5.ddr5_perf_rw.s1``: 2:1 read/write mix at server-ddr5 without write CRC
-  (DDR5 write CRC is not built): 72.22 % against 75 % (tree ``ef69925``, one attempt with the
-  bank-hashed map); read/write turnarounds and row misses of the adaptive page policy at DDR5
-  (``doc/units/ddr5.rst``, "Performance at server-ddr5").
+  (DDR5 write CRC is not built): 72.00 to 73.50 % against 75 % over seeds 1 to 5 (seed 1:
+  72.22 %; tree ``35a69b1``, ``dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf_rw``
+  and the same binary with ``+TEST=ddr5_perf_rw +SEED=<n>``); read/write turnarounds and row
+  misses of the adaptive page policy at DDR5 (``doc/units/ddr5.rst``, "Performance at
+  server-ddr5").
 * ``unit.cim5_rec.s2`` (full list only): no failed check, but fewer than 3 commands blocked as
   dependents of a blocked ACT in one of its two kinds (same cycle, later cycle), the bench's
   own minimum; the seed passed before the DDR5 work was merged; not analysed.
@@ -55,7 +57,7 @@ Missed targets
 
 * Starvation bound: missed at server-rdimm and server-ddr5 (``perf_starve``,
   ``ddr5_perf_starve``, above).
-* 2:1 read/write mix at server-ddr5: 72.22 % against 75 % (``ddr5_perf_rw``, above).
+* 2:1 read/write mix at server-ddr5: 72.00 to 73.50 % against 75 % (``ddr5_perf_rw``, above).
 * CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
   not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
   CPU s; the CI tier of ``a797038`` at 2 jobs could not be run whole on the loaded host (its

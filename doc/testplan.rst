@@ -1651,7 +1651,8 @@ CI runs seed 1 of each, ``make regress`` seeds 2 (and 3 for ``ddr5_rand_mix``) a
 window per subchannel, ``+D5TRACE=<n>`` for a command trace); their measured figures, the
 command and the tree are on the DDR5 page (``doc/units/ddr5.rst``, "Performance at
 server-ddr5"): ``ddr5_perf_seq`` 92.92 %, ``ddr5_perf_rand2r`` 82.14 %, ``ddr5_perf_idle_lat``
-12 and 20 cycles (met), ``ddr5_perf_rw`` 72.22 % (missed, listed in the known issues).
+12 and 20 cycles (met), ``ddr5_perf_rw`` 72.00 to 73.50 % over seeds 1 to 5 (missed, listed
+in the known issues).
 
 Cover points of server-ddr5, each reached by the directed cases above and printed by the test
 (``ddr5_dev_fault:``, ``ddr5_addr_half:``, ``ddr5_swap:`` lines) and by the scoreboard's

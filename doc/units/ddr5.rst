@@ -324,6 +324,11 @@ figure                         target    measured         device-model counts of
 ``ddr5``                                                  the C++ model's class CE
 =============================  ========  ===============  =====================================
 
+``ddr5_perf_rw`` on tree ``35a69b1`` over seeds 1 to 5 (seed 1 by the command above with
+``--only top.server_ddr5.ddr5_perf_rw``, the others by the same build's ``tb_top`` with the
+runner's arguments and ``+SEED=<n>``): 72.22, 73.50, 72.50, 72.48 and 72.00 %, seed 1 with the
+counts of the table.
+
 With the earlier default map (no bank hashing, column above the subchannel bit) the
 sequential figure was 53.79 %, the four ports' streams meeting in the same banks on other rows.
 A command trace of the first 4,000 window cycles (``+D5TRACE=4000``, same binary): in

@@ -183,10 +183,15 @@ At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refre
 |---|---|---|---|
 | sequential reads from four ports | >= 90 % | 92.92 % (met) | ddr5_perf_seq |
 | random reads over two ranks, < 10 % row hits | >= 50 % | 82.14 % (met) | ddr5_perf_rand2r |
-| 2:1 read/write, without write CRC (not built) | >= 75 % | 72.22 % (missed) | ddr5_perf_rw |
+| 2:1 read/write, without write CRC (not built) | >= 75 % | 72.00 to 73.50 % (missed; tree `35a69b1`, seeds 1 to 5) | ddr5_perf_rw |
 | idle row-hit clean read beyond the PHY read latency | <= 13 cycles | 12 cycles (met) | ddr5_perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 21 cycles | 20 cycles (met) | ddr5_perf_idle_lat |
 | largest wait, cap 128 | <= 160 cycles | 184 cycles (missed; tree `63fe2c9`, another scheduler) | ddr5_perf_starve |
+
+The 2:1 figure: seed 1 by `dv/run_tests.py --build build --tier full --only
+top.server_ddr5.ddr5_perf_rw` (the runner of `make test`), seeds 2 to 5 by the same build's
+`build/top_server_ddr5/tb_top` with the runner's arguments and `+TEST=ddr5_perf_rw +SEED=<n>`:
+72.22, 73.50, 72.50, 72.48 and 72.00 %.
 
 Decoder (`unit.ecc_dec`, one line into an empty decoder): clean line 0 added cycles, erasures
 only 6, slow path 7 to 8; erasure-only lines one per cycle, slow-path lines at most 4 cycles
