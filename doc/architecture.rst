@@ -295,26 +295,54 @@ reorder-buffer bypass to the R FIFO             1       ``ard_port_rob`` (output
 R channel crossing and output                   1.5-2   ``ard_async_fifo`` in ``ard_port``
 ==============================================  ======  ============================================
 
-Measured by ``perf_idle_lat`` (server-rdimm, refresh off; the refresh manager is not on main):
-AR handshake to the DFI RD command 6.18 cycles, first read-valid phase to the first R beat 3.62
-cycles; in total 9.80 cycles beyond the PHY read latency (10 rounded up, target 12) at the
-test's port-clock phase (2 ns port clock, 2.5 ns controller clock). Each crossing takes the
-write-pointer register and the two synchronizer stages; the empty flag is the compare of the
-read-pointer register with the synchronizer's last stage, so it adds no cycle. A corrected line
-(one pin fault) takes the slow path, which is not yet on main (the line is answered SLVERR after
-its retries).
+Measured by ``perf_idle_lat`` (server-rdimm, the test plan's timing set, refresh on with none
+due, open-page policy, 2 ns port clock and 2.5 ns controller clock; tree ``35a69b1``,
+``dv/run_tests.py --tier ci --only top.server_rdimm.perf_idle_lat``, seed 1): AR handshake to
+the DFI RD command 6.18 cycles, first read-valid phase to the first R beat 3.62 cycles; in total
+9.80 cycles beyond the PHY read latency on each of the four reads (10 rounded up, target 12) at
+the test's port-clock phase. Each crossing takes the write-pointer register and the two
+synchronizer stages; the empty flag is the compare of the read-pointer register with the
+synchronizer's last stage, so it adds no cycle. A corrected line (one pin fault on the read,
+slow path) is answered OKAY with the corrected data 18 cycles (rounded up, target 20) beyond
+the PHY read latency.
 
 Errors and reactions
 ====================
 
-=======================================  ===============================================
-event                                    reaction
-=======================================  ===============================================
-nonzero syndromes (no slow path yet)     SLVERR, UE event
-AXI address parity error                 read: SLVERR, no DRAM access; write: poisoned, SLVERR
-W data parity error                      line written poisoned, B = SLVERR
-write-buffer SEC-DED single / double     corrected, counted / line written poisoned, UE
-parity mismatch at the encoder           line written poisoned, UE event
-missing or extra dfi_rddata_valid        fault event
-unmapped address                         DECERR, no DRAM access
-=======================================  ===============================================
+Fault sources are fields of ``fault_src_t`` with a reset severity (``doc/registers.rst``,
+"Fault collector"); a fatal one enters the fail-safe state (``doc/units/safety.rst``,
+"Fail-safe"). Read reactions are the read return path's (``doc/units/rdret.rst``, "Output
+actions"); a retry sends the read back to its queue, which reissues it with a row reopen.
+
+==========================================  ======================================================
+event                                       reaction (fault source, reset severity)
+==========================================  ======================================================
+CE: corrected line (erasures or slow path)  OKAY with the corrected data (RMW: merged; scrub
+                                            write-back: ``doc/units/scrub.rst``); the device's
+                                            CE counter; ``ecc_ce`` (CE)
+ADDR: error in the address positions        retried ``retry_max`` times, then SLVERR (RMW: line
+                                            written poisoned); ``ecc_addr`` (UE) on every ADDR
+                                            decode, ``ecc_ue`` (UE) with the SLVERR
+UE: uncorrectable line                      retried ``retry_max`` times, then SLVERR (RMW: line
+                                            written poisoned); ``ecc_ue`` (UE) with the SLVERR
+POISON: a line written poisoned             SLVERR at once, no retry; ``ecc_poison`` and
+                                            ``ecc_ue`` (UE)
+missing ``dfi_rddata_valid``                ``rd_valid`` (UE); the read retried ``retry_max``
+                                            times (its own count), then SLVERR (RMW: line
+                                            written poisoned)
+extra ``dfi_rddata_valid``                  ``rd_valid`` (UE) only
+AXI address parity error                    read: SLVERR, no DRAM access; write: poisoned,
+                                            SLVERR; ``port_par`` (UE)
+W data parity error                         line written poisoned, B = SLVERR; ``port_par`` (UE)
+write-buffer SEC-DED single / double        corrected, ``wbuf_ce`` (CE) / line written poisoned,
+                                            ``wbuf_ue`` (UE)
+parity mismatch at the encoder              line written poisoned, ``enc_par`` (UE)
+CA parity or write-CRC ALERT_n              recovery (``doc/units/cim.rst``, "Recovery"): halt,
+                                            PREA of every rank, the window's writes re-pended
+                                            and its REF, MRS and ZQ re-issued (a read that
+                                            the DRAM ignored: a missing valid); ``ca_alert``
+                                            / ``crc_alert`` (CE)
+monitor rule violation                      flagged; with blocking on, a deselect in its place
+                                            and the recovery; ``cim_viol`` (UE)
+unmapped address                            DECERR, no DRAM access
+==========================================  ======================================================
