@@ -143,8 +143,9 @@ data parity error poisons its line and answers SLVERR. Exclusive accesses (AxLOC
 checked against the AXI exclusive rules at decode (a break: SLVERR, no DRAM access) and served
 by the arbiter's exclusive monitor: EXOKAY for the clean beats of an exclusive read and for a
 passing exclusive write, OKAY with nothing written for a failing one (``doc/units/port.rst``,
-"Exclusive accesses"; ``doc/units/arb.rst``, "Exclusive monitor"). Each line request carries even parity over each byte of
-its line address, generated after the map and checked where the address is folded.
+"Exclusive accesses"; ``doc/units/arb.rst``, "Exclusive monitor"). Each line request carries
+even parity over each byte of its line address, generated after the map and checked where the
+address is folded.
 
 Reorder buffer: per port, ``ROB_SLOTS`` line slots in the controller domain, allocated from a
 free list before a line request leaves the port. Deadlock freedom rests on three rules:
