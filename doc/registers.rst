@@ -204,7 +204,7 @@ Line-address bit *i* (0..30) takes AXI address bit ``sel[i]``; a selector of 63 
    * - 0x100
      - AMAP_SEL0
      - RW
-     - 0x0C2CA248 / 0x0E34C2CA
+     - 0x0C2CA248 / 0x0B289207
      - line bits 0..4: bit 0 in [5:0], bit 1 in [11:6], .. bit 4 in [29:24]
    * - 0x104
      - AMAP_SEL1
@@ -670,7 +670,11 @@ ECC, refresh, injection (ecc, refr, inject)
      - INJ_ADDR
      - RW
      - 0x00000000
-     - [30:0] line address of the address match (write-path kinds 0, 1, 2, 4)
+     - [30:0] line address of the address match (write-path kinds 0, 1, 2, 4); at server-ddr5
+       the controller line address of the DDR5 page (``doc/units/ddr5.rst``, "Controller line
+       address and commands at server-ddr5"; its [31], the subchannel, is not stored), of
+       which the match compares the global bank index [30:25] and the column [6:0], not the
+       row, on the writes of either subchannel (kinds 0, 1, 2)
    * - 0x448
      - INJ_SKIP
      - RW
@@ -1106,7 +1110,9 @@ Ranks beyond the configuration read 0.
      - REF_RANKr_REF_CNT
      - RO
      - 0x00000000
-     - [31:0] REF commands issued
+     - [31:0] REF commands of the refresh manager that the scheduler issued, counted at the
+       clock edge that puts the REF on the DFI (the scheduler's acknowledge); a REF that the
+       command monitor blocks counts, one that an ALERT_n recovery re-issues does not
    * - 0x62C + 16r
      - REF_RANKr_BUSY
      - RO
@@ -1581,7 +1587,9 @@ Error log
      - ELOG_FIRST_ADDR
      - RO
      - 0x00000000
-     - expected line address of the first record
+     - expected line address of the first record (the line bits of the address map; at
+       server-ddr5 the controller line address of the DDR5 page, [31] subchannel:
+       ``doc/units/ddr5.rst``, "Controller line address and commands at server-ddr5")
    * - 0x824
      - ELOG_FIRST_SYN0
      - RO
@@ -1633,7 +1641,8 @@ Error log
      - ELOG_FIRST_ADDR_RX
      - RO
      - 0x00000000
-     - reconstructed received line address (ADDR, POISON; else the expected one)
+     - reconstructed received line address (ADDR, POISON; else the expected one), in the
+       layout of ELOG_FIRST_ADDR
    * - 0x84C
      - ELOG_FIRST_POS0
      - RO
