@@ -1240,8 +1240,10 @@ The release check lays out the smallest shipped configuration, automotive-x8, wi
 OpenROAD flow. Its top level is past 40,000 cells (180,174 cells after synthesis, tree
 ``431bebe``), so it goes unit by unit: every unit of ``SYNTH_UNITS`` (the units instantiated in
 the top level, a repeated unit once) is the flow's top with ``CFG`` set to automotive-x8, all
-from the one ``syn/config.mk`` and the one ``syn/ard.sdc`` (the stated clocks, input and output
-delays of 20 % of the period on every port but the clocks). Command, one unit::
+from the one ``syn/config.mk`` and the one ``syn/ard.sdc`` (the stated clocks; on every port but
+the clocks and the raw resets a maximum input and output delay of 20 % of the period and a minimum
+of 0, so the hold checks take an input that changes right after its clock edge). Command, one
+unit::
 
     make pnr UNIT=<module> [ARD_UTIL=<percent>] [PNR_CORES=<threads>]
 
@@ -1503,8 +1505,90 @@ XCHECK_NETLIST=<its 6_final.v>`` (tree of this page, the benches with the shared
 section "Start from X"): all 11 control outputs known for 2,000 cycles after reset, the run
 without reset 8 of 11 unknown: passed.
 
+2026-12-21, tree ``35a69b1`` (a clone of that commit: the first tree whose ``syn/ard.sdc`` sets
+the minimum port delays of 0; every row above was laid out with the earlier constraints, whose hold
+checks took 20 % of the period as an input's earliest change), ``make pnr UNIT=<unit> ARD_UTIL=40
+PNR_CORES=4``, one unit at a time from a queue on the host shared with test builds (load 12 to
+18 on 8 cores):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synth
+     - cells
+     - area, util
+     - DRC
+     - unrouted
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - status
+   * - ard_dfi_cmd
+     - 2,098
+     - 2,561
+     - 339, 47
+     - 0
+     - 0
+     - +1168.2
+     - +21.1
+     - +1627.1
+     - +3.7
+     - ok
+   * - ard_safety
+     - 5,111
+     - 5,947
+     - 818, 45
+     - 0
+     - 0
+     - +617.3
+     - +43.2
+     - +1107.2
+     - +7.8
+     - ok
+   * - ard_errlog
+     - 5,675
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - stopped in the clock-tree step
+   * - ard_scrub
+     - 12,984
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - stopped in the clock-tree step
+
+ard_dfi_cmd (8 minutes) and ard_safety (44 minutes): the worst hold path at both corners now
+starts at an input port (ard_dfi_cmd ``i_row_cmd[24]`` -> ``o_dfi_address[28]``, ard_safety
+``i_rst_n`` -> ``u_tmo.init_lost_r`` at WC and ``wdog_prog_r[18]`` at BC); the hold slack at BC
+fell from +44.8 and +49.0 ps to +3.7 and +7.8 ps, the flow's hold repair covering the rest.
+ard_errlog and ard_scrub: the flow's hold repair after the clock tree (``4_1_cts.log``) stopped
+at the resizer's buffer limit (``RSZ-0060 Max buffer count reached``), so the flow ended there:
+ard_errlog after 1,232 hold buffers with a worst hold slack of -55.5 ps (``ev_ch_r[7]``) and
+-7,035 ps in total, ard_scrub after 2,843 buffers with -102.6 ps (``rep_data_r[192]``) and -9,494
+ps in total. Both units capture wide report buses from their inputs straight into registers
+(``rep_r``, ``rep_addr_r``, ``rep_data_r``); with an input that may change at the clock edge and
+about 100 ps of clock-tree latency at the capturing flop, each such bit needs about 100 ps of added
+delay. The minimum of 0 is the strictest budget (a unit's inputs at the top level come from flops
+on the same clock tree, whose latency and clock-to-output delay are not counted); a budget that
+counts the driving flop's clock latency is not in this tree. Neither unit has a routed figure under
+the present constraints.
+
 Laid out with status ``ok`` so far: ard_timing (without the later checks), ard_safety,
-ard_dfi_cmd, ard_scrub, ard_refresh and ard_errlog, each from the tree named in its row. Not
+ard_dfi_cmd, ard_scrub, ard_refresh and ard_errlog, each from the tree named in its row; under
+the present constraints (minimum port delays) only ard_dfi_cmd and ard_safety. Not
 laid out (no figure): ard_dfi_seq, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim,
 ard_wrpath, ard_rdret, ard_port (ard_dfi_seq has the best figures of its earlier attempts
 above). The queue of ``45af7dc`` held ard_errlog, ard_dfi_seq, ard_regs,
