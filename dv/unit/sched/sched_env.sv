@@ -9,8 +9,9 @@
 // each ended by a drain: the random requests; case A, a starved read and a starved write of one
 // bank on different rows (each behind a stream of row hits to a third row of the bank); case B,
 // every entry of one queue starving together (the queue kept at its admission limit with
-// requests to one bank, each on a row of its own), for the read and then the write queue. Both cases run at the seed's cap, or at 128 where that is 4,000. Checks, besides
-// those of sched_tim_ref and every RTL assertion, in every part:
+// requests to one bank, each on a row of its own), for the read and then the write queue. Both
+// cases run at the seed's cap, or at 128 where that is 4,000. Checks, besides those of
+// sched_tim_ref and every RTL assertion, in every part:
 // - a column command names a queued, not yet issued entry of its own queue, with that entry's
 //   address, and its bank's open row is the entry's row;
 // - age: a read goes to an entry only when no older read of the same bank and row has been
@@ -20,11 +21,12 @@
 //   is pending, no entry is starved and (reads) a credit is free, a row hit whose column command
 //   was legal (answer and reference) for WC_CYCLES cycles gets a column command in that window,
 //   and a miss of a closed bank whose ACT was legal for WC_CYCLES cycles gets a row command;
-// - starvation: with a cap below 1,000, no entry waits longer than the cap plus STARVE_SLACK
-//   cycles (the specification's margin, 32) from insertion to its column command, less the
-//   cycles its rank spends in refresh (REF to REF + tRFC, from the bench's own record of the
-//   REF commands);
 // - every inserted entry is served by the end of each drain.
+// These count in o_errors. The starvation bound counts apart, in o_starve_errors (the bench's
+// second verdict): with a cap below 1,000, no entry waits longer than the cap plus
+// STARVE_SLACK cycles (the specification's margin, 32) from insertion to its column command,
+// less the cycles its rank spends in refresh (REF to REF + tRFC, from the bench's own record
+// of the REF commands).
 module sched_env
   import ard_pkg::*;
   import ard_csr_pkg::*;
@@ -41,7 +43,8 @@ module sched_env
   input  logic i_rst_n,
   input  logic i_start,
   output logic o_done,
-  output int   o_errors
+  output int   o_errors,        // every check but the starvation bound
+  output int   o_starve_errors  // entries over the starvation bound
 );
 
   localparam int unsigned RD = CFG.RDQ_DEPTH;
@@ -462,12 +465,18 @@ module sched_env
   logic [RD-1:0] rq_pend_d2;
   logic [RD-1:0] rq_pend_d3;
 
-  bit errors_shown_extra;  // the next error is printed past the limit of 20 (a part's first)
+  int starve_errors;  // entries over the starvation bound (part_viol summed)
 
   function automatic void err(input string msg);
     errors++;
-    if ((errors <= 20) || errors_shown_extra) $display("%s ERROR cycle %0d: %s", NAME, cyc, msg);
-    errors_shown_extra = 1'b0;
+    if (errors <= 20) $display("%s ERROR cycle %0d: %s", NAME, cyc, msg);
+  endfunction
+
+  // A wait over the starvation bound: each part prints its first three.
+  function automatic void starve_err(input int p, input string msg);
+    starve_errors++;
+    part_viol[p]++;
+    if (part_viol[p] <= 3) $display("%s STARVE cycle %0d: %s", NAME, cyc, msg);
   endfunction
 
   // DDR5: the controller line address of a subchannel-1 line, [31] = 1, [30:25] the global bank
@@ -651,7 +660,7 @@ module sched_env
     if (!i_rst_n) begin
       cyc <= 0;
       errors     = 0;
-      errors_shown_extra = 1'b0;
+      starve_errors = 0;
       n_served   = 0;
       max_wait   = 0;
       rd_out     = 0;
@@ -722,16 +731,13 @@ module sched_env
           if (e.role == ROLE_Y) a_wait_y = w;
           if ((cfg.sched.starve_cap < 1000) &&
               (w > longint'(cfg.sched.starve_cap) + longint'(STARVE_SLACK))) begin
-            // Each part prints its first violations, whatever the errors before it.
-            part_viol[e.part]++;
-            if ((errors >= 20) && (part_viol[e.part] <= 3)) errors_shown_extra = 1'b1;
             msg = $sformatf("%s: %s entry %0d (bank %0d row %0h) waited %0d cycles",
                             part_name(e.part), wr ? "write" : "read", q, gb(a), a.row, w);
             msg = {msg, $sformatf(" (cap %0d, bound %0d; ", cfg.sched.starve_cap,
                                   cfg.sched.starve_cap + STARVE_SLACK)};
             msg = {msg, $sformatf("%0d halt cycles inside the wait, %0d refresh cycles excluded)",
                                   e.halt_cyc, e.ref_excl)};
-            err(msg);
+            starve_err(e.part, msg);
           end
           // Age: no older read of the same bank and row pending for the last three cycles
           if (!wr) begin
@@ -913,5 +919,6 @@ module sched_env
   end
 
   assign o_errors = errors + ref_errors;
+  assign o_starve_errors = starve_errors;
 
 endmodule

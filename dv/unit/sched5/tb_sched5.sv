@@ -4,7 +4,9 @@
 // returns, REF requests, halts, and the DDR5 reference sched5_tim_ref, which gives the timing
 // answers and the DFI command stage's phase-0 flag and checks every command against the DDR5
 // rules, the 64-bank indexing, the rank commands and the two-cycle command placement.
-// Plusarg +SEED=<n>. Prints TEST PASSED or TEST FAILED.
+// Plusarg +SEED=<n>. Prints two verdicts, as tb_sched: "CHECK starve PASSED" or "CHECK starve
+// FAILED: ..." for the starvation bound, then "TEST PASSED" or "TEST FAILED: ..." for every
+// other check (unit.sched5.s<n>.starve and unit.sched5.s<n>). A run that does not end fails both.
 `timescale 1ns / 1ps
 module tb_sched5;
 
@@ -13,6 +15,7 @@ module tb_sched5;
   logic start;
   logic done;
   int   errors;
+  int   starve_errors;
   int   seed;
 
   initial begin
@@ -28,8 +31,9 @@ module tb_sched5;
     .i_clk   (clk),
     .i_rst_n (rst_n),
     .i_start (start),
-    .o_done  (done),
-    .o_errors(errors)
+    .o_done         (done),
+    .o_errors       (errors),
+    .o_starve_errors(starve_errors)
   );
 
   initial begin
@@ -50,6 +54,16 @@ module tb_sched5;
         $display("tb_sched5: time-out");
       end
     join_any
+    if (done && (starve_errors == 0)) begin
+      $display("CHECK starve PASSED");
+    end else begin
+      if (done)
+        $display("CHECK starve FAILED: %0d waits over the bound (server-ddr5)", starve_errors);
+      else
+        $display(
+            "CHECK starve FAILED: the run did not end (%0d waits over the bound)", starve_errors
+        );
+    end
     if (done && (errors == 0)) begin
       $display("TEST PASSED");
     end else begin
