@@ -7,7 +7,12 @@ tb_<name>; it is built once with Verilator and run with each seed listed in dv/u
 Top-level tests: dv/tests/top_tests.txt lists '<config> <test> <seed> [plusargs...]' lines; the
 testbench dv/tb/tb_top.sv is built once per configuration.
 A test passes when its log has a line starting 'TEST PASSED' and no line starting 'TEST FAILED'
-or '%Error', and the simulator exits 0. dv/tests/known_issues.txt lists tests that are known to
+or '%Error', and the simulator exits 0. A test or bench named in SEPARATE_CHECKS also prints a
+verdict of its own for each check named there, 'CHECK <check> PASSED' or 'CHECK <check> FAILED:
+<reason>', reported as the runner test '<test name>.<check>' (its 'TEST' line then covers every
+other check): it passes when its log has the PASSED line and no FAILED line, so a run that
+ends before the check fails it too. A 'CHECK' line of a check that is not declared there fails
+the run. dv/tests/known_issues.txt lists tests that are known to
 fail, each with its reason: they run and are reported, and only an unexpected failure (or an
 unexpected pass, which means the list must be updated) makes this script exit non-zero, as does
 a listed test that ran and that doc/known_issues.rst (the project's one known-issues list) does
@@ -67,6 +72,15 @@ BUILD_OPT_SLOW = "-O0"
 # this build folder holds no time of its own (a clean clone): the longest build and its longest
 # simulation are the critical path of the run. Any other build follows in the fixed order.
 BUILD_FIRST = ["top_server_rdimm", "unit_sched", "unit_cim", "top_automotive_x8"]
+# Checks with a verdict of their own (doc/testplan.rst, "CI and regression"), by unit bench
+# ('unit.<bench>') or top-level test (its name in top_tests.txt, every configuration): the
+# starvation bound, so that a missed bound is a known issue of its own and the other checks
+# of these runs gate CI. starve: the requirement's wait (the benches: from the queue insertion,
+# they have no AXI port; the top-level tests: from the AXI handshake); starve_queue: the
+# architecture's wait from the queue insertion.
+SEPARATE_CHECKS = {"unit.sched": ["starve"], "unit.sched5": ["starve"],
+                   "perf_starve": ["starve", "starve_queue"],
+                   "ddr5_perf_starve": ["starve", "starve_queue"]}
 
 
 def verilate(obj_dir, top, file_args, defines, log, jobs, coverage, extra=()):
@@ -271,6 +285,9 @@ def run_child(cmd, fh, timeout=None):
 
 
 def run_sim(binary, args, log):
+    """Runs one simulation. Returns (pass, CPU s, checks): checks maps the name of every
+    'CHECK <name> PASSED|FAILED' line of the log to its verdict (False when any line of that
+    name says FAILED)."""
     with open(log, "w") as fh:
         code, cpu = run_child([str(binary)] + args, fh, timeout=SIM_TIMEOUT_S)
     if code == -1:
@@ -280,7 +297,12 @@ def run_sim(binary, args, log):
     lines = text.splitlines()
     passed = any(l.startswith("TEST PASSED") for l in lines)
     failed = any(l.startswith("TEST FAILED") or l.startswith("%Error") for l in lines)
-    return code == 0 and passed and not failed, cpu
+    checks = {}
+    for l in lines:
+        m = re.match(r"CHECK (\S+) (PASSED|FAILED)", l)
+        if m:
+            checks[m.group(1)] = checks.get(m.group(1), True) and m.group(2) == "PASSED"
+    return code == 0 and passed and not failed, cpu, checks
 
 
 def parse_tier_line(fields, tier):
@@ -390,6 +412,7 @@ def main():
 
     builds = []   # (name, obj_dir, top, file_args, defines)
     runs = []     # (test name, build name, binary args)
+    run_checks = {}   # test name: the checks of SEPARATE_CHECKS it reports apart
     for udir in sorted((ROOT / "dv/unit").glob("*/")):
         name = udir.name
         if not (udir / "files.f").exists():
@@ -415,6 +438,7 @@ def main():
         for s in seeds:
             runs.append((f"unit.{name}.s{s}", bname, [f"+SEED={s}", f"+verilator+seed+{s}",
                                                       "+verilator+rand+reset+2"]))
+            run_checks[runs[-1][0]] = SEPARATE_CHECKS.get(f"unit.{name}", [])
     tfile = ROOT / "dv/tests/top_tests.txt"
     used_cfgs = set()
     if tfile.exists():
@@ -436,17 +460,21 @@ def main():
             runs.append((tname, f"top_{cfg}", [f"+TEST={test}", f"+SEED={seed}",
                                                f"+verilator+seed+{seed}",
                                                "+verilator+rand+reset+2"] + extra + tier_args))
+            run_checks[tname] = SEPARATE_CHECKS.get(test, [])
     for cfg in sorted(used_cfgs):
         builds.append((f"top_{cfg}", build / f"top_{cfg}", "tb_top",
                        ["-f", CONFIG_RTL.get(cfg, "rtl/ard_rtl.f"), "-f", "dv/tb/files.f"],
                        [CONFIG_DEFINE[cfg]]))
-    names = [r[0] for r in runs]
+    def result_names(tname):
+        return [tname] + [f"{tname}.{c}" for c in run_checks[tname]]
+
+    names = [n for r in runs for n in result_names(r[0])]
     dup = sorted({n for n in names if names.count(n) > 1})
     if dup:
         sys.exit("run_tests: test listed twice: " + ", ".join(dup))
 
     if args.only:
-        runs = [r for r in runs if args.only in r[0]]
+        runs = [r for r in runs if any(args.only in n for n in result_names(r[0]))]
         needed = {r[1] for r in runs}
         builds = [b for b in builds if b[0] in needed]
 
@@ -500,6 +528,7 @@ def main():
     run_time = {}
     run_cpu = {}
     results = {}
+    undeclared = []
     pending_builds = list(builds)
     if args.no_build:
         for b in builds:
@@ -552,15 +581,22 @@ def main():
         log = build / "logs" / f"{tname}.log"
         log.parent.mkdir(parents=True, exist_ok=True)
         cpu = 0.0
+        checks = {}
         if not build_ok.get(bname):
             log.write_text("TEST FAILED: build failed\n")
             ok = False
         else:
             b = next(x for x in builds if x[0] == bname)
             cov = cov_dir / f"{tname}.dat"
-            ok, cpu = run_sim(b[1] / b[2], sargs + [f"+verilator+coverage+file+{cov}"], log)
+            ok, cpu, checks = run_sim(b[1] / b[2], sargs + [f"+verilator+coverage+file+{cov}"],
+                                      log)
         with lock:
             results[tname] = ok
+            for c in run_checks[tname]:
+                results[f"{tname}.{c}"] = checks.get(c, False)
+            for c in sorted(set(checks) - set(run_checks[tname])):
+                undeclared.append(f"{tname} prints a verdict of check '{c}', which "
+                                  f"SEPARATE_CHECKS of dv/run_tests.py does not declare")
             run_time[tname] = time.monotonic() - t0
             run_cpu[tname] = cpu
             state["free"] += 1
@@ -619,7 +655,7 @@ def main():
     res_file.write_text(json.dumps(all_results, indent=1, sort_keys=True) + "\n")
 
     n_pass = n_fail = 0
-    unexpected = []
+    unexpected = list(undeclared)
     # doc/known_issues.rst, the project's one known-issues list, names every entry of
     # dv/tests/known_issues.txt by its runner name in double back-quotes.
     rst_file = ROOT / "doc/known_issues.rst"
@@ -653,7 +689,8 @@ def main():
     print(f"cover bins: {n_bins_hit}/{n_bins} hit over {len(dats)} runs (dv/cov/ard_cov.svh)")
     n_known = sum(1 for t in results if t in known and not results[t])
     print(f"known failing tests (dv/tests/known_issues.txt, doc/known_issues.rst): {n_known}")
-    print(f"tier {args.tier}: {len(results)} runs, {len(build_cpu)} builds, jobs {slots}")
+    print(f"tier {args.tier}: {len(run_time)} runs ({len(results)} verdicts), "
+          f"{len(build_cpu)} builds, jobs {slots}")
     print(f"time: wall {wall:.0f} s; builds " + ", ".join(
         f"{k} {v:.0f} s" for k, v in sorted(build_time.items(), key=lambda kv: -kv[1]))
           + f"; simulation {sum(run_time.values()):.0f} s over {len(run_time)} tests")
