@@ -4,10 +4,10 @@
 // - data-bus utilization over a window: (read-valid phases + 4 per WR) / (4 x cycles), write
 //   CRC beats not counted;
 // - per-request wait: AR handshake to the first R beat, AW handshake to B (controller cycles);
-// - line wait for the starvation bound: insertion of the line into the read or write queue
-//   (probed on the DUT's queue inserts) to the DFI column command of the line, less the cycles
-//   its rank spends inside a refresh (REF to REF + tRFC); the same from the AXI handshake (AR,
-//   or the last W beat) is kept beside it for information;
+// - line waits for the starvation bound, to the DFI column command of the line less the cycles
+//   its rank spends inside a refresh (REF to REF + tRFC): from the AXI handshake (AR, or the
+//   last W beat: the wait a master's request sees), and from the insertion of the line into the
+//   read or write queue (probed on the DUT's queue inserts: the wait that the cap bounds);
 // - idle read latency: AR to first R, less RD command to first read-valid phase.
 // Turnarounds between column commands and estimated queue levels are passed to the coverage.
 class ard_perf_mon extends ard_axi_listener;
@@ -65,7 +65,18 @@ class ard_perf_mon extends ard_axi_listener;
   int unsigned  n_txn_tag;
   int unsigned  rd_tags[int unsigned][$];
   longint       max_line_wait;       // from the AXI handshake
+  longint       max_line_wait_rd;    // the same, reads only
+  longint       max_line_wait_wr;    // the same, writes only
   longint       n_line_wait;
+  // Matches with another open request of the same line and direction (which of them the
+  // column command served is not known: reads pair in order, writes close every open one), and
+  // the largest wait over the matches without one.
+  longint       n_line_shared;
+  longint       max_line_wait_sole;
+  line_req_t    worst_req;           // the request of max_line_wait
+  longint       worst_ins_cycle;     // its line's queue insert (-1: none matched)
+  longint       worst_col_cycle;     // its column command
+  longint       worst_ref_cycles;    // refresh cycles excluded from its wait
   line_req_t    queue_reqs[$];       // queue inserts not yet served
   longint       max_queue_wait;      // from the queue insertion
   longint       max_queue_wait_rd;   // the same, reads only
@@ -99,7 +110,14 @@ class ard_perf_mon extends ard_axi_listener;
     sum_req_wait = 0.0;
     n_req_wait = 0;
     max_line_wait = 0;
+    max_line_wait_rd = 0;
+    max_line_wait_wr = 0;
     n_line_wait = 0;
+    n_line_shared = 0;
+    max_line_wait_sole = 0;
+    worst_ins_cycle = -1;
+    worst_col_cycle = -1;
+    worst_ref_cycles = 0;
     max_queue_wait = 0;
     max_queue_wait_rd = 0;
     max_queue_wait_wr = 0;
@@ -244,10 +262,7 @@ class ard_perf_mon extends ard_axi_listener;
         end
         cov.sample_queue(int'(queue_rd), int'(queue_wr));
       end
-      if (track_lines) begin
-        match_line(c);
-        match_queue(c);
-      end
+      if (track_lines) match_line(c, match_queue(c));
       if (c.kind == ard_dfi_cmd_rec::DC_RDA || c.kind == ard_dfi_cmd_rec::DC_WRA) begin
         row_open[c.rank][bank] = 1'b0;
       end
@@ -255,37 +270,40 @@ class ard_perf_mon extends ard_axi_listener;
     end
   endfunction
 
-  // Oldest request of the same line and direction; its wait excludes refresh time.
-  // The oldest request of the same line and direction gives the wait (less refresh time). A
-  // write command serves every older write request of its line (merged in the queue), so those
-  // are closed too; a read served by forwarding is closed by its first R beat (drop_reads).
-  function void match_line(ard_dfi_cmd_rec c);
+  // The oldest open AXI request of the same line and direction gives the wait (less refresh
+  // time). A write command serves every open write request of its line (merged in the queue),
+  // so those are closed too; a read served by forwarding is closed by its first R beat
+  // (drop_reads). ins_cycle: the queue insert that the command served (-1: none).
+  function void match_line(ard_dfi_cmd_rec c, longint ins_cycle);
     longint w;
     longint excl;
-    longint lo;
-    longint hi;
-    bit     first;
-    first = 1'b1;
+    int     first;
+    int     n_open;
+    first = -1;
+    n_open = 0;
     for (int k = 0; k < line_reqs.size(); k++) begin
       if (line_reqs[k].line != c.line || line_reqs[k].is_wr != c.is_wr()) continue;
-      if (first) begin
-        w = c.cycle - line_reqs[k].cycle;
-        excl = 0;
-        foreach (ref_cycles[c.rank][j]) begin
-          lo = ref_cycles[c.rank][j];
-          hi = lo + longint'(trfc_cycles);
-          if (lo < line_reqs[k].cycle) lo = line_reqs[k].cycle;
-          if (hi > c.cycle) hi = c.cycle;
-          if (hi > lo) excl += hi - lo;
-        end
-        w -= excl;
-        if (w > max_line_wait) max_line_wait = w;
-        n_line_wait++;
-        first = 1'b0;
-      end
-      line_reqs.delete(k);
-      k--;
-      if (!c.is_wr()) return;
+      if (first < 0) first = k;
+      n_open++;
+    end
+    if (first < 0) return;
+    excl = refresh_cycles(c.rank, line_reqs[first].cycle, c.cycle);
+    w = c.cycle - line_reqs[first].cycle - excl;
+    if (w > max_line_wait) begin
+      max_line_wait = w;
+      worst_req = line_reqs[first];
+      worst_ins_cycle = ins_cycle;
+      worst_col_cycle = c.cycle;
+      worst_ref_cycles = excl;
+    end
+    if (c.is_wr() && (w > max_line_wait_wr)) max_line_wait_wr = w;
+    if (!c.is_wr() && (w > max_line_wait_rd)) max_line_wait_rd = w;
+    if (n_open > 1) n_line_shared++;
+    else if (w > max_line_wait_sole) max_line_wait_sole = w;
+    n_line_wait++;
+    for (int k = line_reqs.size() - 1; k >= first; k--) begin
+      if (line_reqs[k].line != c.line || line_reqs[k].is_wr != c.is_wr()) continue;
+      if (c.is_wr() || (k == first)) line_reqs.delete(k);
     end
   endfunction
 
@@ -306,19 +324,23 @@ class ard_perf_mon extends ard_axi_listener;
   endfunction
 
   // The oldest queue insert of the same line and direction is served by the column command
-  // (a queue entry serves one read, or every write merged into it).
-  function void match_queue(ard_dfi_cmd_rec c);
+  // (a queue entry serves one read, or every write merged into it). Returns the cycle of the
+  // insert, -1 when there is none (queue waits not tracked, or a command without an insert).
+  function longint match_queue(ard_dfi_cmd_rec c);
     longint w;
+    longint t_ins;
     for (int k = 0; k < queue_reqs.size(); k++) begin
       if (queue_reqs[k].line != c.line || queue_reqs[k].is_wr != c.is_wr()) continue;
-      w = c.cycle - queue_reqs[k].cycle - refresh_cycles(c.rank, queue_reqs[k].cycle, c.cycle);
+      t_ins = queue_reqs[k].cycle;
+      w = c.cycle - t_ins - refresh_cycles(c.rank, t_ins, c.cycle);
       if (w > max_queue_wait) max_queue_wait = w;
       if (c.is_wr() && (w > max_queue_wait_wr)) max_queue_wait_wr = w;
       if (!c.is_wr() && (w > max_queue_wait_rd)) max_queue_wait_rd = w;
       n_queue_wait++;
       queue_reqs.delete(k);
-      return;
+      return t_ins;
     end
+    return -1;
   endfunction
 
   // First R beat of read `tag`: its line requests still open were served without a DRAM read.

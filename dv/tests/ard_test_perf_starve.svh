@@ -1,14 +1,20 @@
 // ard_test_perf_starve: starvation bound (test plan): four ports, random single-line reads and
 // writes with random AxQOS, every port saturating, starve_cap = 128 written through the
-// registers and read back. The wait of a line is from its insertion into the read or write
-// queue (the wait that the starvation cap bounds) to its DFI column command, less the cycles
-// its rank spends in refresh; the largest wait must not exceed 160 cycles. The figures are
-// taken once every posted write has had its column command (the DFI idle), and every queue
-// insert must have been matched by a column command (else its wait was not measured). The wait
-// from the AXI handshake (AR, or the last W beat) is printed beside it for information.
+// registers and read back. A line's wait runs to its DFI column command, less the cycles its
+// rank spends in refresh, and is measured twice: from the AXI handshake (AR, or the last W
+// beat: the wait a master's request sees, the requirement's) and from the insertion into the
+// read or write queue (the wait that the starvation cap bounds, the architecture's). The
+// figures are taken once every posted write has had its column command (the DFI idle). Two
+// verdicts: the bound, "CHECK starve" (largest handshake wait <= 160) and "CHECK starve_queue"
+// (largest queue wait <= 160), each failing also when its waits were not all measured (an
+// insert or an AXI line request left without its column command or first R beat); and
+// the test's own, "TEST PASSED" or "TEST FAILED", for every other check: waits were measured
+// and every queue insert was matched by a column command (a lost request), besides the
+// scoreboard, storage and model checks of the common flow.
 class ard_test_perf_starve extends ard_test_perf_base;
 
   int unsigned n_txn = 1500;
+  real         bound = 160.0;
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
     super.new(env_h, test_name, test_seed);
@@ -65,21 +71,56 @@ class ard_test_perf_starve extends ard_test_perf_base;
     env.wait_dram_idle();
   endtask
 
+  // A verdict of its own: "CHECK <check> PASSED", or "CHECK <check> FAILED: <reason>".
+  function void check_verdict(string check, bit ok, string reason);
+    if (ok) $display("CHECK %s PASSED", check);
+    else $display("CHECK %s FAILED: %s", check, reason);
+  endfunction
+
+  // The bound's verdict on a largest wait: met when every wait was measured (measured = 1) and
+  // the largest is at most the bound; the PERF line is printed either way.
+  function void check_bound(string check, string perf_name, longint max_wait, bit measured,
+                            string what);
+    bit met;
+    met = ard_perf_mon::print_perf(perf_name, real'(max_wait), "cycles", "<=", bound, !measured);
+    check_verdict(check, met, measured ? $sformatf(
+                  "%s %0d cycles, above %0.0f", what, max_wait, bound) : $sformatf(
+                  "%s not measured", what));
+  endfunction
+
   virtual task body();
+    bit complete;
     env.perf.track_lines = 1'b1;
     send_traffic();
-    $display("PERF-INFO starvation: %0d queue waits, %0d AXI line waits measured, %0d %s",
-             env.perf.n_queue_wait, env.perf.n_line_wait, env.perf.queue_reqs.size(),
+    $display("PERF-INFO starvation: %0d AXI line waits, %0d queue waits measured; %0d %s, %0d %s",
+             env.perf.n_line_wait, env.perf.n_queue_wait, env.perf.line_reqs.size(),
+             "AXI line requests never served", env.perf.queue_reqs.size(),
              "queue inserts without a column command");
-    $display("PERF-INFO largest line wait from the AXI handshake: %0d cycles",
-             env.perf.max_line_wait);
+    $display("PERF-INFO largest wait from the AXI handshake of a read %0d, of a write %0d cycles",
+             env.perf.max_line_wait_rd, env.perf.max_line_wait_wr);
+    $display("PERF-INFO %0d AXI line waits matched with another open request of their line %s%0d",
+             env.perf.n_line_shared, "and direction; largest wait of the others ",
+             env.perf.max_line_wait_sole);
+    if (env.perf.n_line_wait > 0) begin
+      $display("PERF-INFO largest AXI line wait: %s line %08h, handshake at cycle %0d, %s%0d, %s",
+               env.perf.worst_req.is_wr ? "write" : "read", env.perf.worst_req.line,
+               env.perf.worst_req.cycle, "queue insert at ", env.perf.worst_ins_cycle,
+               $sformatf("column command at %0d, %0d refresh cycles excluded",
+                         env.perf.worst_col_cycle, env.perf.worst_ref_cycles));
+    end
     $display("PERF-INFO largest queue wait of a read %0d, of a write %0d cycles",
              env.perf.max_queue_wait_rd, env.perf.max_queue_wait_wr);
+    if (env.perf.n_line_wait == 0) fail("no AXI line wait was measured");
     if (env.perf.n_queue_wait == 0) fail("no queue wait was measured");
     if (env.perf.queue_reqs.size() != 0) begin
       fail($sformatf("%0d queue inserts never had a column command", env.perf.queue_reqs.size()));
     end
-    check_perf("max_queue_wait", real'(env.perf.max_queue_wait), "cycles", "<=", 160.0);
+    complete = (env.perf.queue_reqs.size() == 0);
+    check_bound("starve", "max_wait", env.perf.max_line_wait,
+                complete && (env.perf.n_line_wait > 0) && (env.perf.line_reqs.size() == 0),
+                "largest wait from the AXI handshake");
+    check_bound("starve_queue", "max_queue_wait", env.perf.max_queue_wait,
+                complete && (env.perf.n_queue_wait > 0), "largest wait from the queue insertion");
   endtask
 
 endclass
