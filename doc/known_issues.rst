@@ -20,41 +20,66 @@ Failing tests
 Each is listed in ``dv/tests/known_issues.txt``; "full list only" marks a run that ``make
 test`` (the CI tier) does not hold and ``make regress`` does.
 
-* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command
-  245 cycles against the target of 160 with a starvation cap of 128 (``dv/run_tests.py --tier ci
-  --only top.server_rdimm.perf_``, tree ``061840b``; 286 cycles with the earlier form of the test,
-  which did not measure the posted writes left after the traffic); a starved write and a starved read of one bank and different
+* ``top.server_rdimm.perf_starve.s1.starve``: the starvation target, the largest wait from the
+  AXI handshake (AR, or the last W beat) to the column command less refresh, 520 cycles
+  against 160 with a starvation cap of 128 (reads 300, writes 520; ``dv/run_tests.py --tier
+  full --only perf_starve``, tree ``35a69b1``; seeds 2 and 3, the binary run alone: 524 and
+  507). The largest, a write, spent 457 cycles from its last W beat to its queue insert (in
+  the port and the arbiter, in front of the queues that the admission throttle holds at their
+  limit of pending entries) and 63 in the write queue; not fixed.
+* ``top.server_rdimm.perf_starve.s1.starve_queue``: the largest wait from the queue insertion
+  to the column command less refresh, 245 cycles against 160 (reads 221, writes 245; same run;
+  seeds 2 and 3: 216 and 254); a starved write and a starved read of one bank and different
   rows close each other's row across batch switches (``doc/units/sched.rst``, "Starvation bound
   under full load"). A scheduler with a bank owner for starved entries, an immediate batch end
   and an aged pick class reached 179 to 195 cycles in three forms (trees ``f67ba07`` to
   ``634c5a8`` of its branch) but failed the server-rdimm ``qos`` test (port 0 at AxQOS 15 served
   fewer lines than port 1 at AxQOS 0, also with urgency ahead inside the starved class), so it is
-  not in this tree; not fixed.
-* ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5 above 160 cycles (184
-  cycles, reads 163, writes 184, with the bank-owner scheduler on tree ``63fe2c9``; not measured
-  with the scheduler of this tree); a starved miss behind a write's recovery takes about 40
-  cycles at DDR5, more than the 32-cycle margin.
-* ``unit.sched.s1``, ``unit.sched.s2``, ``unit.sched.s3``, ``unit.sched.s4``, ``unit.sched5.s1``,
-  ``unit.sched5.s2``, ``unit.sched5.s3``, ``unit.sched5.s4``, ``unit.sched5.s5``,
-  ``unit.sched5.s6``, ``unit.sched5.s7`` and ``unit.sched5.s8``: the
-  scheduler bench's starvation bound is now the cap plus 32 cycles (the specification's
-  margin), with two new cases (a starved read and a starved write of one bank on different
-  rows; a queue held at the admission limit with row misses to one bank); the bound is missed
-  (figures in the runner's log and ``doc/units/sched.rst``, "Unit bench"); the one-bank case
-  cannot be met with a total admission limit (one bank serves one row miss per tRC).
+  not in this tree; not fixed. The test's own verdict (``top.server_rdimm.perf_starve.s1``:
+  5,988 queue inserts, all matched; scoreboard and storage) passes.
+* ``top.server_ddr5.ddr5_perf_starve.s1.starve``: the starvation target at server-ddr5, the
+  largest wait from the AXI handshake to the column command less REFab time over both
+  subchannels, 405 cycles against 160 (reads 392, writes 405; same command and tree as
+  ``perf_starve``; seeds 2 and 3: 501 and 412); not fixed.
+* ``top.server_ddr5.ddr5_perf_starve.s1.starve_queue``: the largest wait from the queue
+  insertion at server-ddr5, 165 cycles against 160 (reads 134, writes 165; seeds 2 and 3: 184
+  and 185); a starved miss behind a write's recovery takes about 40 cycles at DDR5, more than
+  the 32-cycle margin; not fixed. The test's own verdict
+  (``top.server_ddr5.ddr5_perf_starve.s1``: 5,997 inserts, all matched) passes.
+* ``unit.sched.s1.starve``, ``unit.sched.s2.starve``, ``unit.sched.s3.starve``,
+  ``unit.sched.s4.starve``, ``unit.sched5.s1.starve`` and (full list only)
+  ``unit.sched5.s2.starve``, ``unit.sched5.s3.starve``, ``unit.sched5.s4.starve``,
+  ``unit.sched5.s5.starve``, ``unit.sched5.s6.starve``, ``unit.sched5.s7.starve``,
+  ``unit.sched5.s8.starve``: the scheduler bench's starvation
+  bound (the cap plus 32 cycles from the queue insertion, less refresh: 160 with the cap of
+  128, 80 with 48) is missed in every seed on this tree's scheduler (``dv/run_tests.py --tier
+  full --only unit.sched``, tree ``35a69b1``), most in case B, one queue held at its admission
+  limit with row misses of one bank (server-rdimm up to 644 cycles for reads and 870 for
+  writes at the cap of 128, server-ddr5 355 and 596, automotive-x8 203 for writes: one bank
+  serves one row miss per tRC, which a total admission limit does not bound), and also in the
+  random part (server-rdimm 167 and 178, server-ddr5 165 to 185 cycles with the cap of 128;
+  116 to 145 with the cap of 48) and case A (171 to 226 with the cap of 128); per-seed figures
+  in ``dv/tests/known_issues.txt``. Every other check of these seeds passes (``unit.sched.s1``
+  to ``s4``, ``unit.sched5.s1`` to ``s8``); not fixed (``doc/units/sched.rst``, "Starvation
+  bound under full load").
 * ``top.server_ddr5.ddr5_perf_rw.s1``: 2:1 read/write mix at server-ddr5 without write CRC
   (DDR5 write CRC is not built): 72.22 % against 75 % (tree ``ef69925``, one attempt with the
-  bank-hashed map); read/write turnarounds and row misses of the adaptive page policy at DDR5
-  (``doc/units/ddr5.rst``, "Performance at server-ddr5").
-* ``unit.cim5_rec.s2`` (full list only): no failed check, but fewer than 3 commands blocked as
-  dependents of a blocked ACT in one of its two kinds (same cycle, later cycle), the bench's
-  own minimum; the seed passed before the DDR5 work was merged; not analysed.
+  bank-hashed map; the same on tree ``35a69b1``); read/write turnarounds and row misses of the
+  adaptive page policy at DDR5 (``doc/units/ddr5.rst``, "Performance at server-ddr5").
+* ``unit.cim5_rec.s2`` (full list only): no failed check (221,345 checks), but 1 command
+  blocked as a dependent of a blocked ACT in the same cycle, against the bench's own minimum
+  of 3 (3 in the next cycle; ``dv/run_tests.py --tier full --only unit.cim5_rec``, tree
+  ``35a69b1``, seeds 1 and 3 pass); the seed passed before the DDR5 work was merged; why it
+  draws too few same-cycle dependents is not analysed.
 
 Missed targets
 --------------
 
-* Starvation bound: missed at server-rdimm and server-ddr5 (``perf_starve``,
-  ``ddr5_perf_starve``, above).
+* Starvation bound (cap 128, no request waits more than 160 cycles): the largest wait from
+  the AXI handshake is 520 cycles at server-rdimm and 405 at server-ddr5, and from the queue
+  insertion 245 and 165 (``perf_starve``, ``ddr5_perf_starve``, ``dv/run_tests.py --tier full
+  --only perf_starve``, tree ``35a69b1``, above); the scheduler benches miss the cap plus 32
+  cycles in every seed (``unit.sched``, ``unit.sched5``, above).
 * 2:1 read/write mix at server-ddr5: 72.22 % against 75 % (``ddr5_perf_rw``, above).
 * CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
   not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
@@ -109,6 +134,16 @@ server-ddr5 is the next release's configuration; these parts of it are not built
 Weaknesses found by reasoning
 -----------------------------
 
+* Starvation waits from the AXI handshake (``perf_starve``, ``ddr5_perf_starve``): the monitors pair
+  a column command with the oldest open request of its line and direction and see neither the
+  arbiter's merges nor its forwards, so a read served by forwarding from the write buffer has no
+  measured wait (it is closed by its first R beat; if a later read of its line has its column
+  command before that beat, the forwarded read takes that command's wait, too long, and the later
+  read none), and a write request that became a new queue entry after an earlier write of its line
+  had issued, but whose handshake came before that write's column command, is closed by that command
+  and its wait understated. The tests print how many matches had another open request of the same
+  line and direction and the largest wait of the other matches (``doc/testplan.rst``, "Performance
+  targets and their measurement").
 * ``SCHED_RETIRE.starve_prep`` (the early-preparation age, reset 96) is read by no unit in this
   tree: the preparation it is for was part of the bank-owner scheduler that was taken out; the
   scheduler bench writes it.

@@ -197,6 +197,7 @@ sequential reads           4 ports, INCR bursts of 8 x 32 B (4 lines), each port
 random reads, two ranks    4 ports, single-line reads (INCR 2 x 32 B) at uniform  >= 50 %
                            random line addresses of ranks 0 and 1; valid only
                            if the row-hit rate 1 - n_act / n_rd is below 10 %
+                           (else the test fails)
 idle row-hit read latency  see below                                              <= 12
 starvation                 4 ports, random single-line reads and writes, random   <= 160
                            AxQOS, every port saturating, ``starve_cap`` = 128
@@ -209,15 +210,68 @@ issued. Latency = (time of the first R beat - time of the AR handshake - (time o
 controller cycles. The device model records the RD command and read-valid times. A corrected
 line (one pin fault injected on that read) takes at most 8 cycles more: <= 20.
 
-Starvation (``perf_starve``): the wait of a line request is the number of controller cycles
-from its insertion into the read or write queue (the wait that the starvation cap bounds,
-architecture page, "Budgets"; probed on the queue inserts) to the DFI column command of the
-line, less the cycles in which its rank is inside a refresh (REF to REF + tRFC). Every
-transaction is one line, so each request has one wait; ``starve_cap`` is written and read back
-before the traffic; the figures are taken once every posted write has had its column command
-(the DFI idle), and every queue insert must have been matched by a column command. The largest
-wait (line ``PERF max_queue_wait``) must not exceed 160. The wait from the AXI handshake (AR, or
-the last W beat of a write) is printed beside it for information.
+Random reads over two ranks (``perf_rand2r``): the row-hit rate 1 - n_act / n_rd is counted
+over the utilization window from the DFI (ACT and RD commands); at 10 % or more the test fails,
+whatever the utilization, as the figure is then not the one of the target. ``+POOL_LINES=<n>``
+draws a pool of n lines instead of 16,384; a small pool repeats lines and rows, which is how
+the condition's failure is shown (run records below); the figure of the target is that of the
+default pool.
+
+Starvation (``perf_starve``; ``ddr5_perf_starve`` at server-ddr5, "server-ddr5 top level"):
+the requirement bounds the wait that a master's request sees ("no request waits more than 160
+cycles under full load"). The wait of a line request is the number of controller cycles from
+its handshake at the port (AR, or the last W beat of a write) to the DFI column command of the
+line, less the cycles in which its rank is inside a refresh (REF to REF + tRFC). The
+architecture page ("Budgets") counts the wait from the insertion into the read or write queue
+(the wait that the starvation cap bounds, probed on the queue inserts) and reports the handshake
+wait beside it; but the admission throttle holds requests in the arbiter and the port while the
+queues hold their limit of pending entries (scheduler page, "Admission throttle"), so a held
+request's queue wait leaves out the time it was held. The requirements stand above the
+architecture: the handshake wait is the figure of the target (line ``PERF max_wait``, verdict
+``starve``); the queue wait is measured beside it and checked against the same 160 (line ``PERF
+max_queue_wait``, verdict ``starve_queue``); both bounds are the specification's and both must
+hold. Each has a verdict of its own ("CI and regression"), which also fails when any of its
+waits was not measured; the test's own verdict covers the rest: waits were measured, every
+queue insert was matched by a column command (a lost request under the heaviest load), and the
+checks of every test (scoreboard, storage, device model).
+
+Every transaction is one line, so each request has one wait; ``starve_cap`` is written and read
+back before the traffic; the figures are taken once every posted write has had its column
+command (the DFI idle). A column command of a line serves the oldest open request of the same
+line and direction; a write command closes every open write request of its line (merged into
+its queue entry); a read served by forwarding from the write buffer has no column command and is
+closed without a wait by its first R beat. With two requests of one line and direction open, the
+monitor cannot tell which one a column command served: the count of such matches and the
+largest wait of the other matches are printed (``PERF-INFO``), as are the largest handshake and
+queue waits of reads and writes and, for the largest handshake wait, its handshake, queue insert
+and column command cycles.
+
+Runs of these checks (tree ``35a69b1``, the scheduler of main; ``dv/run_tests.py --build build
+--jobs 2 --build-jobs 2 --build-workers 1 --tier full --only perf_starve``, then ``--no-build``
+with ``--only top.server_rdimm.perf_`` and ``--only rand2r``):
+
+* ``perf_starve`` seed 1: 5,982 handshake waits and 5,988 queue waits measured, every insert
+  matched, no request left open; largest handshake wait 520 cycles (reads 300, writes 520),
+  missed; largest queue wait 245 (reads 221, writes 245), missed, the figure the test checked
+  before it measured the handshake wait (tree ``061840b``, the same scheduler); the largest
+  handshake wait is a write whose last W beat came 457 cycles before its queue insert and 520
+  before its column command; 16 matches had another open request of their line and
+  direction, the largest wait of the others is also 520. The test's own verdict passed.
+  Seeds 2 and 3 (the binary alone, ``+TEST=perf_starve +SEED=<n>``): handshake 524 and 507
+  cycles, queue 216 and 254.
+* ``perf_rand2r`` seed 1: row-hit rate 0.002, 85.26 % (met), passed. With ``+POOL_LINES=16``
+  (the binary alone): row-hit rate 0.906 and 88.74 % (the utilization target met), the test
+  failed on the row-hit condition; before this check the test printed the rate and passed on
+  the utilization alone. ``perf_seq`` 99.62 %, ``perf_rw_crc`` 76.99 %, ``perf_idle_lat`` 10 and
+  18 cycles passed. ``ddr5_perf_rand2r`` seed 1, which fails at a row-hit rate of 10 % or more
+  (the rate from the device models' ACT and RD counts): rate -0.008 (more ACTs than RDs inside
+  the window), 82.14 %, passed.
+* ``ddr5_perf_starve`` seed 1: 5,997 inserts, all matched; 6,000 AXI line requests, 5,990
+  waits measured (the rest closed by a merge or an R beat), none left open; 38 REFab excluded;
+  largest handshake wait 405 cycles (reads 392, writes 405; subchannel 0 405, subchannel 1
+  404), missed; largest queue wait 165 (reads 134, writes 165), missed; 13 matches with another
+  open request of their line and direction, the largest wait of the others 405. The test's own
+  verdict passed. Seeds 2 and 3 (the binary alone): handshake 501 and 412, queue 184 and 185.
 
 Corner cases
 ============
@@ -1622,19 +1676,19 @@ idle_lat``         first R beat less the PHY read latency (the RD's first DFI ph
                    idle_rowhit_read_latency_ddr5``); then one x4 device flipped on all 16 beats
                    of a read (both codewords CE by the C++ model), answered OKAY with the data:
                    target <= 21, 8 more (line ``PERF corrected_read_latency_ddr5``)
-starvation         ``ddr5_perf_starve``: the load and register setting of the DDR4
-                   ``perf_starve`` (four ports, random single-line reads and writes with random
-                   AxQOS, every port saturating, ``starve_cap`` = 128 written and read back):
-                   the wait from the insertion into a subchannel's queue (probed per
-                   subchannel) to the line's column command on that subchannel's DFI (DDR5
-                   decoder of the DFI agent), less the cycles of its rank inside a REFab (REFab
-                   to REFab + tRFC1; REFsb is counted, not excluded), taken once the DFI is
-                   idle; every insert must be matched; line ``PERF max_queue_wait_ddr5``;
-                   target <= 160 cycles (architecture page, server-ddr5 targets). First run
-                   (tree ``63fe2c9``, the starved-owner scheduler merged; the build of
-                   ``dv/run_tests.py --build build/m1 --only perf_starve``, its binary run with
-                   ``+TEST=ddr5_perf_starve +SEED=1``): 184 cycles, missed (listed); 5,994
-                   inserts, all matched
+starvation         ``ddr5_perf_starve``: the load, register setting, waits and verdicts of
+                   the DDR4 ``perf_starve`` ("Performance targets and their measurement"; four
+                   ports, random single-line reads and writes with random AxQOS, every port
+                   saturating, ``starve_cap`` = 128 written and read back): a line's wait runs
+                   to its column command on its subchannel's DFI (DDR5 decoder of the DFI
+                   agent), less the cycles of its rank inside a REFab (REFab to REFab + tRFC1;
+                   REFsb is counted, not excluded), from the AXI handshake (the line's
+                   subchannel by the C++ model's DDR5 map; line ``PERF max_wait_ddr5``,
+                   verdict ``starve``) and from the insertion into the subchannel's queue
+                   (probed per subchannel; line ``PERF max_queue_wait_ddr5``, verdict
+                   ``starve_queue``), taken once the DFI is idle; every insert must be
+                   matched; target <= 160 cycles for both (architecture page, server-ddr5
+                   targets). Runs: "Performance targets and their measurement", run records
 ``ddr5_rd_order``  capture order fault of the DDR5 read capture, planted by the diagnostic
                    injection (INJ_CTRL kind 9, ``device`` = subchannel), on both
                    subchannels: once, the read is retried (2 device reads, none on the other
@@ -1693,6 +1747,37 @@ unexpected result (a failure, or a pass of a listed test) or a run of no test at
   configurations and every unit bench, then ``make coverage`` (the same full list again, built
   with line and branch coverage in ``build/cov``, and the coverage report). It fails when
   either part fails.
+
+Verdicts of their own. A missed figure must not hide the other checks of the same run, as a
+listed test's failure counts as known whatever failed in it. A run therefore prints one verdict
+per check group: ``TEST PASSED`` or ``TEST FAILED: <reason>`` for its checks as a whole, and
+``CHECK <check> PASSED`` or ``CHECK <check> FAILED: <reason>`` for each check that
+``dv/run_tests.py`` names in ``SEPARATE_CHECKS``, left out of the ``TEST`` verdict. The runner
+reports the first as the run's name and each other as ``<run name>.<check>``, both in the
+known-issues list and in the pass and fail counts; a declared check without its ``PASSED`` line
+(a run that ended before it) fails, and a ``CHECK`` line of an undeclared check fails the run.
+One simulation gives all of a run's verdicts. Today the starvation bound is the one such check:
+
+* ``unit.sched.s<n>`` and ``unit.sched5.s<n>``: every check of the bench but the bound (timing
+  and bank state of the reference, entries and addresses, age, halt, work conservation,
+  drains); ``unit.sched.s<n>.starve`` and ``unit.sched5.s<n>.starve``: the bench's bound, the
+  cap plus 32 cycles from the queue insertion.
+* ``top.<cfg>.perf_starve.s<n>`` and ``top.<cfg>.ddr5_perf_starve.s<n>``: waits measured, no
+  lost request, and the scoreboard, storage and model checks of every test; ``.starve``: the
+  largest wait from the AXI handshake at most 160 cycles; ``.starve_queue``: the largest wait
+  from the queue insertion at most 160 cycles.
+
+Runs of the split verdicts (tree ``35a69b1``, the scheduler of main): ``dv/run_tests.py --build
+build --jobs 2 --build-jobs 2 --tier full --only unit.sched``: ``unit.sched.s1`` to ``s4`` and
+``unit.sched5.s1`` to ``s8`` passed (no timing, bank-state, address, age, halt,
+work-conservation or drain error in any seed), and every ``.starve`` verdict failed (known
+issues; the same figures as the first run of the bench with the split counts, before its
+verdict lines took their final form: waits over the bound per seed, server-rdimm 69, 67, 91,
+71, automotive-x8 33, 109, 33, 33, server-ddr5 69, 71, 87, 75, 68, 99, 70, 70). Before the
+split, each of these 12 runs was one failing, listed verdict. ``--only perf_starve``: the two
+test verdicts passed and the four bound verdicts failed (figures above, "Performance targets
+and their measurement"). ``--only unit.cim5_rec``: seeds 1 and 3 passed, seed 2 failed its
+own minimum of same-cycle dependents (listed).
 
 A line of ``top_tests.txt`` reads ``<config> <test> <seed> [+plusargs] [@regress | @ci
 +plusargs]``; a new line without a tag runs in both tiers as written. What the CI tier leaves

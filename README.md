@@ -171,7 +171,8 @@ tests, `PERF` lines; `dv/run_tests.py --tier ci --only top.server_rdimm.perf_`, 
 | random reads over two ranks, < 10 % row hits | >= 50 % | 85.26 % (met) | perf_rand2r |
 | idle row-hit clean read beyond the PHY read latency | <= 12 cycles | 10 cycles (met) | perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 20 cycles | 18 cycles (met) | perf_idle_lat |
-| largest wait, queue insertion to column command, cap 128 | <= 160 cycles | 245 cycles (missed) | perf_starve |
+| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 520 cycles (missed; tree `35a69b1`) | perf_starve |
+| beside it: largest wait, queue insertion to column command | <= 160 cycles | 245 cycles (missed; tree `35a69b1`) | perf_starve |
 
 At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refresh on
 (`dv/run_tests.py --only top.server_ddr5.ddr5_perf`, tree `ef69925`, the bank-hashed map):
@@ -183,7 +184,8 @@ At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refre
 | 2:1 read/write, without write CRC (not built) | >= 75 % | 72.22 % (missed) | ddr5_perf_rw |
 | idle row-hit clean read beyond the PHY read latency | <= 13 cycles | 12 cycles (met) | ddr5_perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 21 cycles | 20 cycles (met) | ddr5_perf_idle_lat |
-| largest wait, cap 128 | <= 160 cycles | 184 cycles (missed; tree `63fe2c9`, another scheduler) | ddr5_perf_starve |
+| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 405 cycles (missed; tree `35a69b1`) | ddr5_perf_starve |
+| beside it: largest wait, queue insertion to column command | <= 160 cycles | 165 cycles (missed; tree `35a69b1`) | ddr5_perf_starve |
 
 Decoder (`unit.ecc_dec`, one line into an empty decoder): clean line 0 added cycles, erasures
 only 6, slow path 7 to 8; erasure-only lines one per cycle, slow-path lines at most 4 cycles
