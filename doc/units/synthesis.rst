@@ -1569,7 +1569,33 @@ PNR_CORES=4``, one unit at a time from a queue on the host shared with test buil
      - -
      - -
      - stopped in the clock-tree step
+   * - ard_rdq
+     - 7,756
+     - 8,691
+     - 1,130, 45
+     - 0
+     - 0
+     - +643.0
+     - +54.9
+     - +1077.7
+     - +12.6
+     - ok
+   * - ard_wrq
+     - 7,107
+     - 8,339
+     - 1,132, 46
+     - 0
+     - 0
+     - +1027.6
+     - +60.3
+     - +1284.9
+     - +15.4
+     - ok
 
+ard_rdq (64 minutes) and ard_wrq (39 minutes), laid out for the first time: worst setup path at WC
+input to output (ard_rdq ``i_ins_addr[26]`` -> ``o_ins_hit``, the insertion CAM compare; ard_wrq
+``i_sched[49]`` -> ``o_starved[4]``), worst hold path at BC from an input port (ard_rdq
+``i_row_close_bank[3]`` -> ``u_rowtag.open_r[12]``, ard_wrq ``i_rst_n`` -> ``wr_wait_r[29]``).
 ard_dfi_cmd (8 minutes) and ard_safety (44 minutes): the worst hold path at both corners now
 starts at an input port (ard_dfi_cmd ``i_row_cmd[24]`` -> ``o_dfi_address[28]``, ard_safety
 ``i_rst_n`` -> ``u_tmo.init_lost_r`` at WC and ``wdog_prog_r[18]`` at BC); the hold slack at BC
@@ -1588,7 +1614,7 @@ the present constraints.
 
 Laid out with status ``ok`` so far: ard_timing (without the later checks), ard_safety,
 ard_dfi_cmd, ard_scrub, ard_refresh and ard_errlog, each from the tree named in its row; under
-the present constraints (minimum port delays) only ard_dfi_cmd and ard_safety. Not
+the present constraints (minimum port delays) ard_dfi_cmd, ard_safety, ard_rdq and ard_wrq. Not
 laid out (no figure): ard_dfi_seq, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim,
 ard_wrpath, ard_rdret, ard_port (ard_dfi_seq has the best figures of its earlier attempts
 above). The queue of ``45af7dc`` held ard_errlog, ard_dfi_seq, ard_regs,
