@@ -1612,17 +1612,16 @@ on the same clock tree, whose latency and clock-to-output delay are not counted)
 counts the driving flop's clock latency is not in this tree. Neither unit has a routed figure under
 the present constraints.
 
-Laid out with status ``ok`` so far: ard_timing (without the later checks), ard_safety,
-ard_dfi_cmd, ard_scrub, ard_refresh and ard_errlog, each from the tree named in its row; under
-the present constraints (minimum port delays) ard_dfi_cmd, ard_safety, ard_rdq and ard_wrq. Not
-laid out (no figure): ard_dfi_seq, ard_regs, ard_rdq, ard_wrq, ard_arb, ard_sched, ard_cim,
-ard_wrpath, ard_rdret, ard_port (ard_dfi_seq has the best figures of its earlier attempts
-above). The queue of ``45af7dc`` held ard_errlog, ard_dfi_seq, ard_regs,
-ard_arb, ard_rdq, ard_wrq, ard_sched and ard_cim in that order, each at the default 40 %;
-ard_wrpath, ard_rdret and ard_port are not in it. Layouts run one at a time on the shared
-host, and a unit of 2,000 to 5,000 cells took 27 to 99 minutes, so the units are taken
-smallest first. ``make pnr`` therefore does not pass yet: a release needs every unit of
-``SYNTH_UNITS`` with status ``ok``.
+Laid out with status ``ok`` under the present constraints (minimum port delays): ard_dfi_cmd,
+ard_safety, ard_rdq and ard_wrq (tree ``35a69b1``). Laid out with status ``ok`` under the earlier
+constraints only, each from the tree named in its row: ard_timing (without the later checks),
+ard_refresh; ard_errlog and ard_scrub, whose layouts under the present constraints stop at the
+clock tree's hold-buffer limit. Not laid out (no figure): ard_dfi_seq, ard_regs, ard_arb,
+ard_sched, ard_cim, ard_wrpath, ard_rdret, ard_port (ard_dfi_seq has the best figures of its
+earlier attempts above; ard_rdret and ard_port are past 50,000 cells and are to be laid out as
+their sub-units). Layouts run one at a time on the shared host; a unit of 2,000 to 9,000 cells
+took 8 to 99 minutes. ``make pnr`` therefore does not pass yet: a release needs every unit of
+``SYNTH_UNITS`` with status ``ok`` under the present constraints.
 
 
 Start from X (make xcheck)
