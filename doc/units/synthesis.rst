@@ -1569,6 +1569,17 @@ PNR_CORES=4``, one unit at a time from a queue on the host shared with test buil
      - -
      - -
      - stopped in the clock-tree step
+   * - ard_arb
+     - 13,743
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - stopped in the clock-tree step
    * - ard_rdq
      - 7,756
      - 8,691
@@ -1604,19 +1615,22 @@ ard_errlog and ard_scrub: the flow's hold repair after the clock tree (``4_1_cts
 at the resizer's buffer limit (``RSZ-0060 Max buffer count reached``), so the flow ended there:
 ard_errlog after 1,232 hold buffers with a worst hold slack of -55.5 ps (``ev_ch_r[7]``) and
 -7,035 ps in total, ard_scrub after 2,843 buffers with -102.6 ps (``rep_data_r[192]``) and -9,494
-ps in total. Both units capture wide report buses from their inputs straight into registers
-(``rep_r``, ``rep_addr_r``, ``rep_data_r``); with an input that may change at the clock edge and
+ps in total; ard_arb (``PNR_CORES=2``) likewise after 3,266 buffers with -61.6 ps
+(``cmp_wdat_r[110]``, the CAM's registered write data) and -18,721 ps in total. The three units
+capture wide buses from their inputs straight into registers
+(``rep_r``, ``rep_addr_r``, ``rep_data_r``, ``cmp_wdat_r``); with an input that may change at the clock edge and
 about 100 ps of clock-tree latency at the capturing flop, each such bit needs about 100 ps of added
 delay. The minimum of 0 is the strictest budget (a unit's inputs at the top level come from flops
 on the same clock tree, whose latency and clock-to-output delay are not counted); a budget that
-counts the driving flop's clock latency is not in this tree. Neither unit has a routed figure under
-the present constraints.
+counts the driving flop's clock latency is not in this tree. None of the three has a routed figure
+under the present constraints.
 
 Laid out with status ``ok`` under the present constraints (minimum port delays): ard_dfi_cmd,
 ard_safety, ard_rdq and ard_wrq (tree ``35a69b1``). Laid out with status ``ok`` under the earlier
 constraints only, each from the tree named in its row: ard_timing (without the later checks),
 ard_refresh; ard_errlog and ard_scrub, whose layouts under the present constraints stop at the
-clock tree's hold-buffer limit. Not laid out (no figure): ard_dfi_seq, ard_regs, ard_arb,
+clock tree's hold-buffer limit. Stopped at that limit under the present constraints, never laid
+out before: ard_arb. Not laid out (no figure): ard_dfi_seq, ard_regs,
 ard_sched, ard_cim, ard_wrpath, ard_rdret, ard_port (ard_dfi_seq has the best figures of its
 earlier attempts above; ard_rdret and ard_port are past 50,000 cells and are to be laid out as
 their sub-units). Layouts run one at a time on the shared host; a unit of 2,000 to 9,000 cells
