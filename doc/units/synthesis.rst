@@ -1607,23 +1607,22 @@ ard_rdq (64 minutes) and ard_wrq (39 minutes), laid out for the first time: wors
 input to output (ard_rdq ``i_ins_addr[26]`` -> ``o_ins_hit``, the insertion CAM compare; ard_wrq
 ``i_sched[49]`` -> ``o_starved[4]``), worst hold path at BC from an input port (ard_rdq
 ``i_row_close_bank[3]`` -> ``u_rowtag.open_r[12]``, ard_wrq ``i_rst_n`` -> ``wr_wait_r[29]``).
-ard_dfi_cmd (8 minutes) and ard_safety (44 minutes): the worst hold path at both corners now
-starts at an input port (ard_dfi_cmd ``i_row_cmd[24]`` -> ``o_dfi_address[28]``, ard_safety
-``i_rst_n`` -> ``u_tmo.init_lost_r`` at WC and ``wdog_prog_r[18]`` at BC); the hold slack at BC
-fell from +44.8 and +49.0 ps to +3.7 and +7.8 ps, the flow's hold repair covering the rest.
-ard_errlog and ard_scrub: the flow's hold repair after the clock tree (``4_1_cts.log``) stopped
-at the resizer's buffer limit (``RSZ-0060 Max buffer count reached``), so the flow ended there:
-ard_errlog after 1,232 hold buffers with a worst hold slack of -55.5 ps (``ev_ch_r[7]``) and
--7,035 ps in total, ard_scrub after 2,843 buffers with -102.6 ps (``rep_data_r[192]``) and -9,494
-ps in total; ard_arb (``PNR_CORES=2``) likewise after 3,266 buffers with -61.6 ps
-(``cmp_wdat_r[110]``, the CAM's registered write data) and -18,721 ps in total. The three units
-capture wide buses from their inputs straight into registers
-(``rep_r``, ``rep_addr_r``, ``rep_data_r``, ``cmp_wdat_r``); with an input that may change at the clock edge and
-about 100 ps of clock-tree latency at the capturing flop, each such bit needs about 100 ps of added
-delay. The minimum of 0 is the strictest budget (a unit's inputs at the top level come from flops
-on the same clock tree, whose latency and clock-to-output delay are not counted); a budget that
-counts the driving flop's clock latency is not in this tree. None of the three has a routed figure
-under the present constraints.
+ard_dfi_cmd (8 minutes) and ard_safety (44 minutes): the worst hold path at both corners now starts
+at an input port (ard_dfi_cmd ``i_row_cmd[24]`` -> ``o_dfi_address[28]``, ard_safety ``i_rst_n`` ->
+``u_tmo.init_lost_r`` at WC and ``wdog_prog_r[18]`` at BC); the hold slack at BC fell from +44.8 and
++49.0 ps to +3.7 and +7.8 ps, the flow's hold repair covering the rest. ard_errlog and ard_scrub:
+the flow's hold repair after the clock tree (``4_1_cts.log``) stopped at the resizer's buffer limit
+(``RSZ-0060 Max buffer count reached``), so the flow ended there: ard_errlog after 1,232 hold
+buffers with a worst hold slack of -55.5 ps (``ev_ch_r[7]``) and -7,035 ps in total, ard_scrub after
+2,843 buffers with -102.6 ps (``rep_data_r[192]``) and -9,494 ps in total; ard_arb (``PNR_CORES=2``)
+likewise after 3,266 buffers with -61.6 ps (``cmp_wdat_r[110]``, the CAM's registered write data)
+and -18,721 ps in total. The three units capture wide buses from their inputs straight into
+registers (``rep_r``, ``rep_addr_r``, ``rep_data_r``, ``cmp_wdat_r``); with an input that may change
+at the clock edge and about 100 ps of clock-tree latency at the capturing flop, each such bit needs
+about 100 ps of added delay. The minimum of 0 is the strictest budget (a unit's inputs at the top
+level come from flops on the same clock tree, whose latency and clock-to-output delay are not
+counted); a budget that counts the driving flop's clock latency is not in this tree. None of the
+three has a routed figure under the present constraints.
 
 Laid out with status ``ok`` under the present constraints (minimum port delays): ard_dfi_cmd,
 ard_safety, ard_rdq and ard_wrq (tree ``35a69b1``). Laid out with status ``ok`` under the earlier
