@@ -1234,8 +1234,9 @@ DFI sequencer, handshake timeouts and watchdogs
      - UPD_CTRL
      - RW
      - 0x00000010
-     - [3:0] per PHY update type: precharge every rank before dfi_phyupd_ack; [4] controller update
-       after each self-refresh exit
+     - [3:0] per PHY update type: precharge every rank before dfi_phyupd_ack (a rank in
+       power-down or self-refresh is closed and gets no PREA); [4] controller update after each
+       self-refresh exit
    * - 0xA10
      - TMO_INIT
      - RW

@@ -342,6 +342,12 @@ model's own observations):
   closed in the model at the acknowledge), each acknowledged within TMO_PHYUPD_RESP, no command
   or data enable while acknowledged; controller updates every 700 cycles under traffic (spacing
   within the drain time); a controller update after self-refresh exit (REF_PWR_CTRL.sr_req).
+``seq_upd_lp``
+  PHY updates of every type with UPD_CTRL = 0xF (precharge first) while ranks are in
+  precharge power-down (REF_PD_IDLE random 20..50, every rank idle), beside a busy rank 0
+  (server-rdimm) and in self-refresh (REF_PWR_CTRL.sr_req): each acknowledged within
+  TMO_PHYUPD_RESP (512 cycles), every bank closed in the model at the acknowledge, no command or
+  data enable while acknowledged, no fault source, traffic answered after each phase.
 ``seq_init_reset``
   reset of the whole block under traffic while the reset-value list holds RESET_n low, then the
   short list of ``init`` checked by the model, then checked traffic.

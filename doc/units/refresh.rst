@@ -70,6 +70,11 @@ Interfaces
      - out
      - per rank: after SRX, until its REFs and ZQ are issued and tXSDLL has passed (no ACT
        and no column command from the scheduler)
+   * - ``o_rank_pd_sr``
+     - out
+     - per rank: in precharge power-down or self-refresh (registered power state; every bank
+       closed). The DFI sequencer asks for no PREA of such a rank before a PHY update
+       (``doc/units/safety.rst``, "PHY and controller updates")
    * - ``o_fault_tmo_lp``
      - out
      - pulse: no dfi_lp_ack within the programmed time, or dfi_lp_ack still high the

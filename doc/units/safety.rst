@@ -107,11 +107,15 @@ PHY and controller updates
 no column command has been issued for the drain time (max(trddata_en + tphy_rdlat,
 tphy_wrlat) + 12 phases, in cycles, plus 3), so no burst is in flight, precharges every
 populated rank first when UPD_CTRL selects it for the request's type, raises
-``dfi_phyupd_ack`` and holds issue until the request drops. A controller update is requested
-every CTRLUPD_INTERVAL cycles (0: none) and after each SRX seen on the row commands
-(UPD_CTRL[4]); it waits for the same idle point, holds ``dfi_ctrlupd_req`` until the
-acknowledge (or the supervisor's TMO_CTRLUPD), withdraws it and resumes when the acknowledge has
-dropped. The two never overlap. Queue issue is held by ``i_halt``; the other maintenance
+``dfi_phyupd_ack`` and holds issue until the request drops. A rank that the refresh manager
+holds in precharge power-down or self-refresh (its ``o_rank_pd_sr``, taken when the precharge
+starts, after the drain) gets no PREA: its banks are closed, the scheduler issues it no command
+but its exit, and the exit waits for the refresh manager, whose requests are held during the
+update. A controller update is requested every CTRLUPD_INTERVAL cycles (0: none) and after each
+SRX seen on the row commands (UPD_CTRL[4]); it waits for the same idle point, holds
+``dfi_ctrlupd_req`` until the acknowledge (or the supervisor's TMO_CTRLUPD), withdraws it and
+resumes when the acknowledge has dropped.
+The two never overlap. Queue issue is held by ``i_halt``; the other maintenance
 requesters are held by the scheduler's maintenance enables, which ``ard_channel`` drives from
 ``halt_seq`` (only ``MNT_DFI_SEQ`` is enabled while it is high; ``doc/units/refresh.rst``,
 "Maintenance enables"); the refresh manager's enable also falls with ``o_refresh_hold`` (MPR
@@ -392,6 +396,8 @@ Interfaces and interface notes
   acknowledge as usual); ``refresh_fault_tmo_lp`` and ``refresh_fault_tmo_quiesce`` connect to
   ``fault_src``; their limits are REF_LP[31:16] and REF_QUIESCE_TMO (0xA1C, once TMO_LP, is
   reserved).
+* PHY update precharge: ``ard_dfi_seq`` takes ``i_rank_pd_sr`` (per channel and rank, the
+  refresh manager's ``o_rank_pd_sr`` through ``ard_channel``'s ``o_rank_pd_sr``).
 * MPR read: ``ard_dfi_seq`` has ``i_tim``, ``i_row_ref`` / ``i_row_rank`` (REF in the
   scheduler's row slot), the RD request ``o_mpr_rd_valid`` / ``o_mpr_rd_cmd`` with
   ``i_mpr_rd_ack`` (taken in the DFI command stage's column slot), ``i_dfi_rddata`` /

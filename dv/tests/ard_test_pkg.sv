@@ -87,6 +87,7 @@ package ard_test_pkg;
   `include "ard_test_quiesce_tmo.svh"
   `include "ard_test_sw_driver.svh"
   `include "ard_test_quiesce_scrub.svh"
+  `include "ard_test_seq_upd_lp.svh"
   `include "ard_test_alert_fatal.svh"
   `include "ard_test_wdog_port_time.svh"
   `include "ard_test_wr_crc_single.svh"
@@ -346,6 +347,10 @@ package ard_test_pkg;
       end
       "quiesce_scrub": begin
         ard_test_quiesce_scrub t = new(env, name, seed);
+        return t;
+      end
+      "seq_upd_lp": begin
+        ard_test_seq_upd_lp t = new(env, name, seed);
         return t;
       end
       "scrub_patrol": begin

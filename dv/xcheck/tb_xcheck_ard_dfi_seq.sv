@@ -121,6 +121,7 @@ module tb_xcheck_ard_dfi_seq;
     .i_row_ref          (1'b0),
     .i_row_rank         (2'b00),
     .i_col_valid        (1'b0),
+    .i_rank_pd_sr       ({NUM_RANKS{1'b0}}),
     // MPR read
     .o_mpr_rd_valid     (mpr_rd_valid),
     .o_mpr_rd_cmd       (mpr_rd_cmd),

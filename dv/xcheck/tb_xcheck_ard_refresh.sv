@@ -6,8 +6,8 @@
 // 0, rank 0 enabled, empty queues, ports idle, no register write, no quiesce request), releases
 // it, raises i_dram_ready READY_CYCLES cycles later and checks at each falling edge of i_clk,
 // from the first cycle after the release for +CYCLES=<n> cycles (default 2000), that every
-// control output (port gate, maintenance valid and urgency, CKE, rank block, the DFI
-// low-power requests and DRAM clock disable, the quiesce acknowledge, the two fault events) is
+// control output (port gate, maintenance valid and urgency, CKE, rank block, rank power-down
+// or self-refresh state, the DFI low-power requests and DRAM clock disable, the quiesce acknowledge, the two fault events) is
 // 0 or 1. Stubs answer the handshakes: the scheduler acknowledges a maintenance request one
 // cycle after its valid (valid is held until the acknowledge), the PHY acknowledges a
 // low-power request one cycle after it, and the ports report quiet one cycle after the gate.
@@ -37,7 +37,7 @@ module tb_xcheck_ard_refresh;
   localparam integer CLK_HALF_PS = 1250;  // 400 MHz
   localparam integer RESET_CYCLES = 16;
   localparam integer READY_CYCLES = 32;
-  localparam integer NUM_CTRL = 11;
+  localparam integer NUM_CTRL = 12;
   localparam integer NUM_DATA = 4;
   localparam integer XBITS_W = 1024;
   localparam integer SETTLE_CYCLES = 0;
@@ -55,6 +55,7 @@ module tb_xcheck_ard_refresh;
   wire [ NUM_RANKS-1:0] cke;
   wire [     TIM_W-1:0] rfc;
   wire [ NUM_RANKS-1:0] rank_block;
+  wire [ NUM_RANKS-1:0] rank_pd_sr;
   wire                  dfi_lp_ctrl_req;
   wire                  dfi_lp_data_req;
   wire [           3:0] dfi_lp_wakeup;
@@ -107,6 +108,7 @@ module tb_xcheck_ard_refresh;
     .o_cke                 (cke),
     .o_rfc                 (rfc),
     .o_rank_block          (rank_block),
+    .o_rank_pd_sr          (rank_pd_sr),
     // DFI low-power interface
     .o_dfi_lp_ctrl_req     (dfi_lp_ctrl_req),
     .o_dfi_lp_data_req     (dfi_lp_data_req),
@@ -152,6 +154,7 @@ module tb_xcheck_ard_refresh;
       ctrl_name[8] = "o_quiesce_ack";
       ctrl_name[9] = "o_fault_tmo_lp";
       ctrl_name[10] = "o_fault_tmo_quiesce";
+      ctrl_name[11] = "o_rank_pd_sr[0]";
       data_name[0] = "o_reg_rdata";
       data_name[1] = "o_mnt_cmd";
       data_name[2] = "o_rfc";
@@ -174,6 +177,7 @@ module tb_xcheck_ard_refresh;
       note_ctrl(8, xbits(quiesce_ack, 1));
       note_ctrl(9, xbits(fault_tmo_lp, 1));
       note_ctrl(10, xbits(fault_tmo_quiesce, 1));
+      note_ctrl(11, xbits(rank_pd_sr[0], 1));
       note_data(0, xbits(reg_rdata, REG_DATA_W));
       note_data(1, xbits(mnt_cmd, ROW_CMD_W));
       note_data(2, xbits(rfc, TIM_W));

@@ -8,7 +8,8 @@
 // request at a time to the scheduler's MNT_REFRESH requester (urgent ranks first, then the
 // lowest rank); the DFI low-power handshake and DRAM clock disable (ard_refresh_lp); the
 // quiesce handshake (ard_refresh_quiesce); the unit's registers (ard_refresh_regs); the CKE
-// level and the rank block per rank and the tRFC of the mode for the timing engine.
+// level, the rank block and the power-down / self-refresh state per rank and the tRFC of the
+// mode for the timing engine.
 // Nothing is requested and no tick counts until i_dram_ready (DRAM initialized); it is expected
 // to rise once after reset.
 // Latency: a rank's request reaches o_mnt_valid one cycle after the rank raised it (a rank
@@ -53,6 +54,9 @@ module ard_refresh
   // (REF_XSDLL, from the SRX's acknowledge) has not passed: no ACT or column command may reach
   // them, so no RD or WR comes before the DLL has locked
   output logic [CFG.NUM_RANKS-1:0]             o_rank_block,
+  // Ranks in precharge power-down or self-refresh (every bank closed; they take no command but
+  // their exit, which waits for this unit's maintenance requester)
+  output logic [CFG.NUM_RANKS-1:0]             o_rank_pd_sr,
   // DFI low-power interface
   output logic                                 o_dfi_lp_ctrl_req,
   output logic                                 o_dfi_lp_data_req,
@@ -425,10 +429,12 @@ module ard_refresh
 
   assign all_ready = &rank_mode_ready;
 
-  // Self-refresh state of every rank for its interval counter
+  // Self-refresh state of every rank for its interval counter; power state for the units that
+  // ask for rank commands (a PREA before a PHY update is not issued to such a rank)
   always_comb begin : c_in_sr
     for (int r = 0; r < NR; r++) begin
-      rank_in_sr[r] = (rank_state[r][REF_RS_PWR_LSB+:2] == PWR_SR);
+      rank_in_sr[r]   = (rank_state[r][REF_RS_PWR_LSB+:2] == PWR_SR);
+      o_rank_pd_sr[r] = (rank_state[r][REF_RS_PWR_LSB+:2] != PWR_ACTIVE);
     end
   end
 

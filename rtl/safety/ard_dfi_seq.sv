@@ -53,6 +53,9 @@ module ard_dfi_seq
   input  logic                     i_row_ref,        // REF in channel 0's row slot
   input  logic [RANK_W-1:0]        i_row_rank,       // rank of channel 0's row-slot command
   input  logic [CFG.NUM_CH-1:0]    i_col_valid,      // column command in the column slot
+  // Refresh manager of each channel: ranks in power-down or self-refresh (no PREA before a PHY
+  // update: every bank is closed, and the rank takes no command until its exit)
+  input  logic [CFG.NUM_CH-1:0][CFG.NUM_RANKS-1:0] i_rank_pd_sr,
   // MPR read (DDR4, channel 0): RD to the DFI command stage, read data
   output logic                     o_mpr_rd_valid,
   output col_cmd_t                 o_mpr_rd_cmd,
@@ -336,6 +339,7 @@ module ard_dfi_seq
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_populated  (populated),
+      .i_rank_pd_sr (i_rank_pd_sr[c]),
       .i_done       (done),
       .i_upd_hold   (upd_hold[c]),
       .i_mpr_busy   (mpr_busy),

@@ -1,12 +1,13 @@
 // ard_dfi_seq_mnt: maintenance request path of the DFI sequencer (requester MNT_DFI_SEQ).
 // Function: one registered request at a time to the scheduler's maintenance port, by priority:
 // the initialization list's MRS, RCW (MRS to MR7) and ZQCL, else the PREA of every populated
-// rank before a PHY update, else the MPR read's MRS to MR3, else the software MRS of MRS_CMD
-// (after the list, with no update and no MPR read in progress). Each request records its
-// owner, so the acknowledge goes to the engine that asked. INIT_CTRL.mrs sets mrs_busy until
-// the MRS is acknowledged, then mrs_ack. A software MRS to MR3 with A2 = 1 (MPR mode) is
-// refused: no command, mrs_refused instead of mrs_busy (MPR_CMD is the MPR read; nothing else
-// holds queue issue, refresh and the recovery for a rank in MPR mode).
+// rank not in power-down or self-refresh before a PHY update, else the MPR read's MRS to MR3,
+// else the software MRS of MRS_CMD (after the list, with no update and no MPR read in
+// progress). Each request records its owner, so the acknowledge goes to the engine that asked.
+// INIT_CTRL.mrs sets mrs_busy until the MRS is acknowledged, then mrs_ack. A software MRS to
+// MR3 with A2 = 1 (MPR mode) is refused: no command, mrs_refused instead of mrs_busy (MPR_CMD
+// is the MPR read; nothing else holds queue issue, refresh and the recovery for a rank in MPR
+// mode).
 // At DDR5 (CFG.PROTO) a rank command names bank 0 of its rank (rank_gb) and every mode-register
 // command is an MRS that the DDR5 command stage sends as MRW: row[7:0] OP, row[15:8] MRA,
 // row[16] CW, taken from the list's argument or MRS_CMD[16:0] (an RCW step sets CW); the MR
@@ -27,6 +28,7 @@ module ard_dfi_seq_mnt
   input  logic              i_rst_n,
   // Configuration and state of the sequencer
   input  logic [NR-1:0]     i_populated,   // DFI_CTRL.rank_en
+  input  logic [NR-1:0]     i_rank_pd_sr,  // refresh manager: in power-down or self-refresh
   input  logic              i_done,        // the list is done or skipped
   input  logic              i_upd_hold,    // a PHY or controller update holds issue
   input  logic              i_mpr_busy,    // an MPR read is in progress
@@ -114,7 +116,10 @@ module ard_dfi_seq_mnt
   logic              mnt_mpr;
 
   // ---------------------------------------------------------------------------------------------
-  // Precharge of every populated rank before a PHY update, one PREA per rank.
+  // Precharge of every populated rank before a PHY update, one PREA per rank, but the ranks in
+  // power-down or self-refresh: the scheduler issues no PREA to them, and the refresh manager's
+  // requests (their exits) wait from the update's drain on. The set is taken at the request,
+  // after the drain, when no power-down or self-refresh entry or exit can still be on its way.
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     prea_rank = '0;
@@ -125,7 +130,7 @@ module ard_dfi_seq_mnt
     end
     prea_todo_nxt = prea_todo_r;
     if (i_prea_req && !prea_busy_r) begin
-      prea_todo_nxt = i_populated;
+      prea_todo_nxt = i_populated & ~i_rank_pd_sr;
     end else begin
       for (int r = 0; r < NR; r++) begin
         if (mnt_ack_prea && (prea_rank == RANK_W'(r))) begin
@@ -279,6 +284,14 @@ module ard_dfi_seq_mnt
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mrs_refused |-> !o_mrs_busy);
   a_ack_has_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mnt_ack |-> o_mnt_valid);
+  // No update PREA is asked for a rank in power-down or self-refresh (at DDR4, where the rank
+  // field names the rank).
+  if (!DDR5) begin : g_prea_chk
+    a_prea_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_mnt_valid && (own_r == OWN_PREA)) |->
+        ((i_rank_pd_sr & (NR'(1) << o_mnt_cmd.rank)) == '0));
+  end
   // The owner stays while a request is open.
   a_own_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_mnt_valid && !i_mnt_ack) |=> $stable(

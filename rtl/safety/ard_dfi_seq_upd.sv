@@ -1,8 +1,9 @@
 // ard_dfi_seq_upd: PHY and controller update handshakes of the DFI sequencer.
 // Function: on dfi_phyupd_req (after initialization) it holds queue issue (o_hold), waits for
 // a safe point (no column command for the drain time, so no burst is in flight, and, when
-// UPD_CTRL selects it for the request's type, every populated rank precharged through
-// o_prea_req), raises dfi_phyupd_ack and keeps issue held until the PHY drops the request.
+// UPD_CTRL selects it for the request's type, every populated rank that is not in power-down
+// or self-refresh precharged through o_prea_req), raises dfi_phyupd_ack and keeps issue held
+// until the PHY drops the request.
 // A controller update (dfi_ctrlupd_req) is requested every ctrlupd_interval cycles (0: never)
 // and after each self-refresh exit seen on the row commands (UPD_CTRL.srx); it waits for the
 // same idle point, holds dfi_ctrlupd_req until dfi_ctrlupd_ack (or the supervisor's timeout)

@@ -145,6 +145,8 @@ module ard_channel
   input  col_cmd_t                                 i_seq_mpr_rd_cmd,
   output logic                                     o_seq_mpr_rd_ack,
   input  logic                                     i_seq_mpr_rd_window,  // MPR read data expected
+  // refresh manager: ranks in power-down or self-refresh
+  output logic [CFG.NUM_RANKS-1:0]                 o_rank_pd_sr,
   // DFI command interface of the channel, per phase (DDR4: address to ODT; DDR5: CA, CS_n)
   output logic [DFI_PHASES-1:0][DFI_ADDR_W-1:0]    o_dfi_address,
   output logic [DFI_PHASES-1:0][D5_CA_W-1:0]       o_dfi_ca,  // DDR5 CA word (zero at DDR4)
@@ -573,6 +575,7 @@ module ard_channel
   // (seq_refresh_hold), the refresh manager's requests wait too.
   logic [NUM_MNT-1:0] mnt_en;
   logic [NR-1:0]      refresh_rank_block;  // refresh manager: rank after SRX, before its ZQ
+  logic [NR-1:0]      refresh_rank_pd_sr;  // refresh manager: rank in power-down or self-refresh
 
   always_comb begin
     mnt_en               = '0;
@@ -647,6 +650,7 @@ module ard_channel
     .o_cke                  (refresh_cke),
     .o_rfc                  (refresh_rfc),
     .o_rank_block            (refresh_rank_block),
+    .o_rank_pd_sr           (refresh_rank_pd_sr),
     .o_dfi_lp_ctrl_req      (o_dfi_lp_ctrl_req),
     .o_dfi_lp_data_req      (o_dfi_lp_data_req),
     .o_dfi_lp_wakeup        (o_dfi_lp_wakeup),
@@ -1231,6 +1235,7 @@ module ard_channel
   assign o_rob_wr_data = rob_wr_data;
   assign o_rob_wr_err = rob_wr_err;
   assign o_port_gate = refresh_port_gate;
+  assign o_rank_pd_sr = refresh_rank_pd_sr;
   assign o_dec_report = dec_report;
   assign o_row_cmd = row_cmd;
   assign o_col_cmd = col_cmd;

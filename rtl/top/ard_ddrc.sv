@@ -620,6 +620,7 @@ module ard_ddrc
   logic [NCH-1:0]                        seq_mnt_urgent;
   logic [NCH-1:0]                        seq_mnt_ack;
   logic [NCH-1:0]                        seq_refresh_hold;
+  logic [NCH-1:0][NR-1:0]                ch_rank_pd_sr;     // ranks in power-down or self-refresh
   logic                                  seq_reset_n;
   logic [NR-1:0]                         seq_cke;
   col_cmd_t                              seq_mpr_rd_cmd;
@@ -790,6 +791,7 @@ module ard_ddrc
       .i_seq_mpr_rd_cmd         (seq_mpr_rd_cmd),
       .o_seq_mpr_rd_ack         (seq_mpr_rd_ack[c]),
       .i_seq_mpr_rd_window      (seq_mpr_rd_window && (c == 0)),
+      .o_rank_pd_sr             (ch_rank_pd_sr[c]),
       .o_dfi_address            (ch_dfi_address[c]),
       .o_dfi_ca                 (ch_dfi_ca[c]),
       .o_dfi_bank               (ch_dfi_bank[c]),
@@ -991,6 +993,7 @@ module ard_ddrc
     .i_row_ref           (row_cmd[0].valid && (row_cmd[0].cmd == CMD_REF)),
     .i_row_rank          (row_cmd[0].rank),
     .i_col_valid         (seq_col_valid),
+    .i_rank_pd_sr        (ch_rank_pd_sr),
     .o_mpr_rd_valid      (seq_mpr_rd_valid),
     .o_mpr_rd_cmd        (seq_mpr_rd_cmd),
     .i_mpr_rd_ack        (seq_mpr_rd_ack[0]),
