@@ -348,6 +348,12 @@ model's own observations):
   (server-rdimm) and in self-refresh (REF_PWR_CTRL.sr_req): each acknowledged within
   TMO_PHYUPD_RESP (512 cycles), every bank closed in the model at the acknowledge, no command or
   data enable while acknowledged, no fault source, traffic answered after each phase.
+``seq_ctrlupd_race``
+  controller updates every 400 cycles under traffic with TMO_CTRLUPD = 40 (tmo_ctrlupd at CE);
+  the agent keeps dfi_ctrlupd_ack 8 cycles after the request falls and answers after a delay
+  swept over 36..46 cycles, so that one delay puts the acknowledge into the cycle of the
+  withdrawal at the timeout: no command or data enable while dfi_ctrlupd_ack is high (test
+  monitor and model), at least one such acknowledge seen, no source but tmo_ctrlupd.
 ``seq_init_reset``
   reset of the whole block under traffic while the reset-value list holds RESET_n low, then the
   short list of ``init`` checked by the model, then checked traffic.
@@ -539,8 +545,9 @@ Tests of the command/address error handling (``dv/tests``):
 Low-power and quiesce handshakes
 ================================
 
-``lp``, ``lp_tmo``, ``quiesce`` and ``quiesce_tmo`` (both configurations; what each checks is in
-``doc/units/refresh.rst``, "Verification"; ``lp_tmo`` includes a PHY that never drops
+``lp``, ``lp_tmo``, ``lp_ack_race``, ``quiesce`` and ``quiesce_tmo``
+(both configurations; what each checks is in ``doc/units/refresh.rst``,
+"Verification"; ``lp_tmo`` includes a PHY that never drops
 ``dfi_lp_ack``, the device model's ``lp_ack_stuck``). ``quiesce_scrub`` (both configurations):
 with demand scrub on, each of 6 rounds reads 3 lines per port that hold a stored one-pin error
 and raises the quiesce request in the cycle after the first of those reads is taken, so that
@@ -956,7 +963,8 @@ no command before ``dfi_init_complete``. Any other command before the end of the
 violation (``INIT``). The values of the sequence's mode registers are compared with the
 configuration: MR0 CL and BL8, MR2 CWL, MR3 gear-down, MR5 parity latency, MR6 tCCD_L (``MR``).
 
-DFI protocol: no command and no data enable while a controller update is acknowledged or a PHY
+DFI protocol: no command and no data enable while a controller update is acknowledged (the
+request high and answered, or ``dfi_ctrlupd_ack`` still high after the request fell) or a PHY
 update is acknowledged, ``dfi_phyupd_ack`` only for a request and held until the request
 drops (``DFI_UPD``). Low-power control interface (``DFI_LP``): ``dfi_lp_ctrl_req`` and
 ``dfi_lp_data_req`` move together; a request rises only with ``dfi_lp_ack`` low and every rank
@@ -969,11 +977,12 @@ request fell, no command, no data enable and no CKE rise.
 PHY-side knobs (``ard_ddr4_cfg``): ``init_delay`` / ``init_missing`` (``dfi_init_complete`` late
 or never), ``ctrlupd_ack_delay`` / ``ctrlupd_ack_max`` / ``ctrlupd_ack_missing`` and
 ``lp_ack_delay`` / ``lp_ack_max`` / ``lp_ack_missing`` (acknowledge delay drawn per request in
-[delay, max], or never), ``lp_ack_off_max`` (``dfi_lp_ack`` held a drawn 0..max cycles after the
-request falls), ``phyupd_auto`` with ``phyupd_types``, ``phyupd_gap_min/max`` and
-``phyupd_hold[type]`` (PHY update requests of the chosen types at random times, each held its
-time after the acknowledge; ``request_phyupd`` for a directed one), and ``force_alert_low``
-(ALERT_n held low for a number of cycles or until ``release_alert``).
+[delay, max], or never), ``ctrlupd_ack_off`` (``dfi_ctrlupd_ack`` held that many cycles after
+the request falls), ``lp_ack_off_min`` / ``lp_ack_off_max`` (``dfi_lp_ack`` held a drawn
+min..max cycles after the request falls), ``phyupd_auto`` with ``phyupd_types``,
+``phyupd_gap_min/max`` and ``phyupd_hold[type]`` (PHY update requests of the chosen types at
+random times, each held its time after the acknowledge; ``request_phyupd`` for a directed one),
+and ``force_alert_low`` (ALERT_n held low for a number of cycles or until ``release_alert``).
 
 CA error injection: ``inject_ca_error(n_pins, filter, count, rank, skip, pool)`` flips 1, 2 or
 all 24 CA pins (or ``inject_ca_error_mask``: given pins) of the next matching commands; the

@@ -338,7 +338,10 @@ self-refresh on every rank with REF_CTRL.sr_clk_dis waits tCKSRE and raises
 ``dfi_lp_ctrl_req`` and ``dfi_lp_data_req`` rise with ``dfi_lp_wakeup`` from REF_LP (the
 self-refresh value when every rank self-refreshes, else the power-down value). A wake-up
 need withdraws the request, also before the ack; the exit waits until ``dfi_lp_ack`` is low,
-starts the clock, waits tCKSRX and only then lets the ranks issue PDX / SRX. A new request
+starts the clock, waits tCKSRX and only then lets the ranks issue PDX / SRX. The acknowledge
+counts as low only from the second cycle after the withdrawal on: a PHY may raise it in the
+cycle of the withdrawal (answering the request it saw the cycle before) or one cycle later
+through an input register, and the unit registers the pin. A new request
 rises only once the acknowledge of the last one has fallen.
 
 Timeout. REF_LP[31:16] is the one low-power acknowledge timeout of the block (0: no check);
@@ -459,6 +462,13 @@ the common observers and checks; ``tb_top`` drives ``i_quiesce_req`` from the te
   quiesce never reaches the acknowledge, fault source 22 (fatal) is reported within 8 cycles
   after the limit, once per request; when the port takes its responses the acknowledge rises
   and the release resumes traffic.
+* ``lp_ack_race``: handshake in power-down (REF_PD_IDLE 20); the agent acknowledges 70 cycles
+  after the request and drops the acknowledge 10 cycles after the request falls. A first round
+  measures the acknowledge delay and the read-to-withdrawal latency; 28 rounds then time a read
+  so that its wake-up withdraws the request around the cycle of the acknowledge (submit time
+  swept over -3..+3 cycles of the estimate). No CKE rise and no command while ``dfi_lp_ack`` is
+  high (the test's monitor and the device model), reads answered, no fault; at least one round
+  must withdraw the request in the cycle in which the acknowledge rises.
 
 Run (seed 1), branch runs: ``lp_tmo``, ``quiesce`` and ``quiesce_tmo`` passed at server-rdimm
 and ``lp`` failed there on tXSDLL after several ranks left self-refresh together (fixed since by

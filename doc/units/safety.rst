@@ -115,6 +115,9 @@ update. A controller update is requested every CTRLUPD_INTERVAL cycles (0: none)
 SRX seen on the row commands (UPD_CTRL[4]); it waits for the same idle point, holds
 ``dfi_ctrlupd_req`` until the acknowledge (or the supervisor's TMO_CTRLUPD), withdraws it and
 resumes when the acknowledge has dropped.
+The acknowledge counts as low only from the second cycle after the withdrawal on: at the
+timeout a PHY may raise it in the cycle of the withdrawal or one cycle later, and the sequencer
+registers the pin.
 The two never overlap. Queue issue is held by ``i_halt``; the other maintenance
 requesters are held by the scheduler's maintenance enables, which ``ard_channel`` drives from
 ``halt_seq`` (only ``MNT_DFI_SEQ`` is enabled while it is high; ``doc/units/refresh.rst``,

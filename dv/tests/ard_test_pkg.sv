@@ -88,6 +88,8 @@ package ard_test_pkg;
   `include "ard_test_sw_driver.svh"
   `include "ard_test_quiesce_scrub.svh"
   `include "ard_test_seq_upd_lp.svh"
+  `include "ard_test_lp_ack_race.svh"
+  `include "ard_test_seq_ctrlupd_race.svh"
   `include "ard_test_alert_fatal.svh"
   `include "ard_test_wdog_port_time.svh"
   `include "ard_test_wr_crc_single.svh"
@@ -351,6 +353,14 @@ package ard_test_pkg;
       end
       "seq_upd_lp": begin
         ard_test_seq_upd_lp t = new(env, name, seed);
+        return t;
+      end
+      "lp_ack_race": begin
+        ard_test_lp_ack_race t = new(env, name, seed);
+        return t;
+      end
+      "seq_ctrlupd_race": begin
+        ard_test_seq_ctrlupd_race t = new(env, name, seed);
         return t;
       end
       "scrub_patrol": begin

@@ -5,7 +5,8 @@
 // dfi_lp_data_req with dfi_lp_wakeup of the state (self-refresh if every rank self-refreshes,
 // else power-down) if the handshake is enabled for that state. A wake-up need withdraws the
 // request (also before dfi_lp_ack); the exit waits for dfi_lp_ack low, starts the clock and
-// waits tCKSRX before o_exit_ok allows PDX / SRX. No dfi_lp_ack within lp_tmo cycles
+// waits tCKSRX before o_exit_ok allows PDX / SRX (an acknowledge low counts only from the
+// second cycle after the withdrawal). No dfi_lp_ack within lp_tmo cycles
 // (REF_LP[31:16], the block's only low-power timeout) pulses o_tmo (fault source tmo_lp) and
 // withdraws the request; the ranks stay in low power without the handshake until they wake.
 // A dfi_lp_ack still high lp_tmo cycles after the request fell pulses o_tmo_drop (the same
@@ -41,6 +42,9 @@ module ard_refresh_lp
   output logic [15:0]      o_lp_timer,
   output logic [7:0]       o_clk_timer
 );
+
+  // Cycles from the withdrawal until ack_r shows the acknowledge of the cycle after it.
+  localparam logic [15:0] DROP_SEEN = 16'd2;
 
   ref_lp_state_e state_r;
   ref_lp_state_e state_nxt;
@@ -135,10 +139,15 @@ module ard_refresh_lp
       end
       LP_DROP: begin
         // The timer counts from the withdrawal. A PHY that keeps dfi_lp_ack high may still be
-        // in low power: no exit before it falls, the late acknowledge is reported once.
+        // in low power: no exit before it falls, the late acknowledge is reported once. The
+        // PHY may raise the acknowledge in the cycle of the withdrawal (it answers the request
+        // it saw before), or one cycle later through an input register, and ack_r shows it one
+        // cycle after that: a low ack_r counts only from DROP_SEEN cycles after the withdrawal.
         tmr_nxt = (tmr_r != '1) ? tmr_r + 1'b1 : tmr_r;
         if (!ack_r) begin
-          state_nxt = LP_HOLD;
+          if (tmr_r >= DROP_SEEN) begin
+            state_nxt = LP_HOLD;
+          end
         end else if ((i_cfg.lp_tmo != '0) && (tmr_r >= i_cfg.lp_tmo) && !drop_flt_r) begin
           drop_tmo_nxt = 1'b1;
           drop_flt_nxt = 1'b1;

@@ -7,7 +7,8 @@
 // A controller update (dfi_ctrlupd_req) is requested every ctrlupd_interval cycles (0: never)
 // and after each self-refresh exit seen on the row commands (UPD_CTRL.srx); it waits for the
 // same idle point, holds dfi_ctrlupd_req until dfi_ctrlupd_ack (or the supervisor's timeout)
-// and withdraws it; issue resumes when the acknowledge has dropped. The two updates never
+// and withdraws it; issue resumes when the acknowledge has dropped (seen low from the second
+// cycle after the withdrawal: a PHY may answer in that cycle). The two updates never
 // overlap: a PHY request waits for a controller update in progress to end and the reverse.
 // Latency: the drain time is max(trddata_en + tphy_rdlat, tphy_wrlat) + 12 phases, rounded up
 // to cycles, plus 2 cycles of command pipeline; acknowledge and request are registered.
@@ -56,6 +57,11 @@ module ard_dfi_seq_upd
   localparam int unsigned DRAIN_W = 8;
   localparam int unsigned DRAIN_PH_EXTRA = 12;  // burst phases plus margin
   localparam int unsigned DRAIN_PIPE = 2;  // scheduler output to DFI command register
+  // Cycles from the withdrawal of dfi_ctrlupd_req until ctl_ack_r shows the acknowledge of the
+  // cycle after it: a PHY may raise the acknowledge in the cycle of a withdrawal at the
+  // timeout (it answers the request it saw before), or one cycle later through an input
+  // register.
+  localparam logic [1:0] END_SEEN = 2'd2;
 
   typedef enum logic [2:0] {
     U_IDLE = 3'd0,
@@ -82,6 +88,7 @@ module ard_dfi_seq_upd
   logic               ctl_pend_r;
   logic               ctl_pend_nxt;
   logic               ctl_start;
+  logic [1:0]         end_cnt_r;   // cycles in U_CTL_END, saturating
 
   // verilator lint_off UNUSEDSIGNAL
   // (the two low bits of the sum are rounded off: one more cycle is added below)
@@ -189,7 +196,7 @@ module ard_dfi_seq_upd
         end
       end
       U_CTL_END: begin
-        if (!ctl_ack_r) begin
+        if (!ctl_ack_r && (end_cnt_r >= END_SEEN)) begin
           state_nxt = U_IDLE;
         end
       end
@@ -206,8 +213,14 @@ module ard_dfi_seq_upd
       idle_cnt_r <= '0;
       intv_cnt_r <= '0;
       ctl_pend_r <= 1'b0;
+      end_cnt_r  <= '0;
     end else begin
-      state_r    <= state_nxt;
+      state_r <= state_nxt;
+      if (state_r != U_CTL_END) begin
+        end_cnt_r <= '0;
+      end else if (end_cnt_r != '1) begin
+        end_cnt_r <= end_cnt_r + 1'b1;
+      end
       phy_req_r  <= i_dfi_phyupd_req;
       ctl_ack_r  <= i_dfi_ctrlupd_ack;
       idle_cnt_r <= idle_cnt_nxt;

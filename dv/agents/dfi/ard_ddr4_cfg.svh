@@ -94,10 +94,12 @@ class ard_ddr4_cfg;
   int          ctrlupd_ack_delay;  // dfi_ctrlupd_req to dfi_ctrlupd_ack (-1: upd_ack_delay)
   int unsigned ctrlupd_ack_max;
   bit          ctrlupd_ack_missing;
+  int unsigned ctrlupd_ack_off;  // dfi_ctrlupd_ack held this many cycles after the request falls
   int          lp_ack_delay;     // dfi_lp_ctrl_req / dfi_lp_data_req to dfi_lp_ack (-1: default)
   int unsigned lp_ack_max;
   bit          lp_ack_missing;
-  int unsigned lp_ack_off_max;   // dfi_lp_ack held 0..max cycles after the request falls
+  int unsigned lp_ack_off_min;   // dfi_lp_ack held off_min..off_max cycles after the request
+  int unsigned lp_ack_off_max;   // falls (off_max below off_min: off_min cycles)
   bit          lp_ack_stuck;     // dfi_lp_ack never falls once given (until the knob is cleared)
   // Low-power protocol checks: the ranks that must be in power-down or self-refresh under a
   // request, and (lp_check_wakeup) the dfi_lp_wakeup values programmed for each state.
@@ -192,12 +194,14 @@ class ard_ddr4_cfg;
     ctrlupd_ack_delay = -1;
     ctrlupd_ack_max = 0;
     ctrlupd_ack_missing = 1'b0;
+    ctrlupd_ack_off     = 0;
     rd_valid_drop       = 0;
     ignored_rd_no_valid = 1'b0;
     rdimm               = (dev_w == 4);
     lp_ack_delay   = -1;
     lp_ack_max     = 0;
     lp_ack_missing = 1'b0;
+    lp_ack_off_min = 0;
     lp_ack_off_max = 0;
     lp_ack_stuck   = 1'b0;
     lp_rank_mask   = 4'((1 << num_ranks) - 1);

@@ -195,6 +195,8 @@ class ard_ddr4_model #(
   local bit          init_start_prev;
   local int unsigned ctrlupd_cnt;
   local int unsigned ctrlupd_need;
+  local bit          ctrlupd_ack_r;
+  local int unsigned ctrlupd_off_left;          // cycles dfi_ctrlupd_ack stays after the request
   local int unsigned lp_cnt;
   local int unsigned lp_need;
   local bit          lp_ack_r;
@@ -1377,22 +1379,32 @@ class ard_ddr4_model #(
     init_start_prev = vif.dfi_init_start === 1'b1;
     if (init_req && init_cnt < cfg.init_delay) init_cnt++;
     vif.dfi_init_complete <= init_req && init_cnt >= cfg.init_delay && !cfg.init_missing;
-    // Controller update: acknowledged after a delay drawn per request, held while requested.
+    // Controller update: acknowledged after a delay drawn per request, held while requested
+    // and ctrlupd_ack_off cycles after the request falls.
     upd_req = vif.dfi_ctrlupd_req === 1'b1;
     if (upd_req) begin
       if (ctrlupd_cnt == 0) ctrlupd_need = ack_delay(cfg.ctrlupd_ack_delay, cfg.ctrlupd_ack_max);
       if (ctrlupd_cnt <= ctrlupd_need) ctrlupd_cnt++;
-    end else ctrlupd_cnt = 0;
-    vif.dfi_ctrlupd_ack <= upd_req && ctrlupd_cnt > ctrlupd_need && !cfg.ctrlupd_ack_missing;
+      ctrlupd_ack_r    = ctrlupd_cnt > ctrlupd_need && !cfg.ctrlupd_ack_missing;
+      ctrlupd_off_left = cfg.ctrlupd_ack_off;
+    end else begin
+      ctrlupd_cnt = 0;
+      if (ctrlupd_ack_r && ctrlupd_off_left > 0) ctrlupd_off_left--;
+      else ctrlupd_ack_r = 1'b0;
+    end
+    vif.dfi_ctrlupd_ack <= ctrlupd_ack_r;
     if (upd_req && ctrlupd_cnt == ctrlupd_need + 1 && !cfg.ctrlupd_ack_missing) n_ctrlupd++;
     // Low power: dfi_lp_ack after a delay drawn per request, dropped with the request.
-    // After the request falls the acknowledge stays high for a drawn 0..lp_ack_off_max cycles
-    // (the PHY's wake-up time).
+    // After the request falls the acknowledge stays high for a drawn lp_ack_off_min ..
+    // lp_ack_off_max cycles (the PHY's wake-up time).
     lp_req = vif.dfi_lp_ctrl_req === 1'b1 || vif.dfi_lp_data_req === 1'b1;
     if (lp_req) begin
       if (lp_cnt == 0) lp_need = ack_delay(cfg.lp_ack_delay, cfg.lp_ack_max);
       if (lp_cnt <= lp_need) lp_cnt++;
-      lp_off_left = (cfg.lp_ack_off_max > 0) ? next_rand() % (cfg.lp_ack_off_max + 1) : 0;
+      lp_off_left = cfg.lp_ack_off_min;
+      if (cfg.lp_ack_off_max > cfg.lp_ack_off_min) begin
+        lp_off_left += next_rand() % (cfg.lp_ack_off_max - cfg.lp_ack_off_min + 1);
+      end
     end else lp_cnt = 0;
     if (lp_req && lp_cnt == lp_need + 1 && !cfg.lp_ack_missing) n_lp++;
     if (lp_req) begin
@@ -1467,8 +1479,10 @@ class ard_ddr4_model #(
     bit ack;
     if (!cfg.check_dfi_upd) return;
     busy = (vif.dfi_cs_n !== '1) || (vif.dfi_wrdata_en !== '0) || (vif.dfi_rddata_en !== '0);
-    if (vif.dfi_ctrlupd_req === 1'b1 && ctrlupd_cnt > ctrlupd_need && !cfg.ctrlupd_ack_missing &&
-        busy) begin
+    // Acknowledged: the request is high and answered, or the acknowledge is still high after
+    // the request fell (the PHY is still updating).
+    if (((vif.dfi_ctrlupd_req === 1'b1 && ctrlupd_cnt > ctrlupd_need &&
+          !cfg.ctrlupd_ack_missing) || vif.dfi_ctrlupd_ack === 1'b1) && busy) begin
       viol($sformatf(
            "DFI_UPD: cycle %0d: command or data during an acknowledged ctrlupd (%s)",
            cyc,
