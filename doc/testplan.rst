@@ -545,7 +545,7 @@ Tests of the command/address error handling (``dv/tests``):
 Low-power and quiesce handshakes
 ================================
 
-``lp``, ``lp_tmo``, ``lp_ack_race``, ``quiesce`` and ``quiesce_tmo``
+``lp``, ``lp_tmo``, ``lp_ack_race``, ``quiesce``, ``quiesce_tmo`` and ``quiesce_idle``
 (both configurations; what each checks is in ``doc/units/refresh.rst``,
 "Verification"; ``lp_tmo`` includes a PHY that never drops
 ``dfi_lp_ack``, the device model's ``lp_ack_stuck``). ``quiesce_scrub`` (both configurations):

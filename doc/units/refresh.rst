@@ -268,8 +268,9 @@ until the write queue retires it (after its data left), a read until its data re
   (pull-in) are done; the scheduler precharges open banks first. In power-down the postponed
   REFs wait. Exit (PDX) on a queue entry, an urgent REF, a ZQ, a software request or a
   self-refresh entry; the timing engine keeps tCKE, tXP and tRFC.
-* **Self-refresh**: SRE after REF_SR_IDLE idle cycles (0: off), on REF_PWR_CTRL.sr_req, or
-  at the end of a quiesce with REF_CTRL.quiesce_sr (a rank in power-down leaves it first).
+* **Self-refresh**: SRE after REF_SR_IDLE idle cycles (0: off; not while a quiesce closes or
+  holds the ranks closed, as for the power-down entry), on REF_PWR_CTRL.sr_req, or at the end
+  of a quiesce with REF_CTRL.quiesce_sr (a rank in power-down leaves it first).
   The debt and the interval count stand still in self-refresh, so the postponed REFs before
   entry and after exit stay within 8 together; after SRX the postponed REFs are paid first,
   then the ZQ. Exit on a queue entry (an entry by the idle timer), or when the software or
@@ -469,6 +470,11 @@ the common observers and checks; ``tb_top`` drives ``i_quiesce_req`` from the te
   swept over -3..+3 cycles of the estimate). No CKE rise and no command while ``dfi_lp_ack`` is
   high (the test's monitor and the device model), reads answered, no fault; at least one round
   must withdraw the request in the cycle in which the acknowledge rises.
+* ``quiesce_idle``: REF_SR_IDLE random 300..600, quiesce_sr off, four rounds with REF_PD_IDLE 0
+  (the request right after the traffic: ranks closed by PREA) and 30 (the request once every
+  rank is in power-down), the request held 3,000 cycles after the acknowledge. While
+  acknowledged: no self-refresh entry and no power-down entry or exit (device model), no
+  command but REF and ZQCS, no data enable, no AXI request taken; traffic afterwards; no fault.
 
 Run (seed 1), branch runs: ``lp_tmo``, ``quiesce`` and ``quiesce_tmo`` passed at server-rdimm
 and ``lp`` failed there on tXSDLL after several ranks left self-refresh together (fixed since by

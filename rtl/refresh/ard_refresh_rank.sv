@@ -230,7 +230,10 @@ module ard_refresh_rank
     idle_ref   = !i_occupied && (idle_r >= 24'(i_cfg.ref_idle));
     idle_pd    = !i_occupied && (i_cfg.pd_idle != '0) && (idle_r >= 24'(i_cfg.pd_idle));
     idle_sr    = !i_occupied && (i_cfg.sr_idle != '0) && (idle_r >= i_cfg.sr_idle);
-    sr_want    = i_sr_hold || i_q_sr || idle_sr;
+    // The idle timer asks for no self-refresh while a quiesce closes the ranks (as for the
+    // power-down entry): without quiesce_sr only REF and ZQCS may follow the close. A rank
+    // already in self-refresh stays there (its exit below still looks at idle_sr alone).
+    sr_want    = i_sr_hold || i_q_sr || (idle_sr && !i_q_close);
     exit_cmd_r = req_r && ((cmd_r == CMD_PDX) || (cmd_r == CMD_SRX));
     grp_open   = ((shift_r == SHIFT_2X) && grp_r[0]) || ((shift_r == SHIFT_4X) && (grp_r != '0));
     align_ref  = i_mode_pend && (grp_open || (debt_r > 7'sd0));
