@@ -1369,9 +1369,9 @@ Initialization list
 
 16 steps, step *n* at ``0xA80 + 8n`` (INIT_STEP_OP\ *n*: [3:0] operation,
 [6:4] mode register (MRS), [11:8] rank mask (MRS, RCW, ZQCL, CKE; 0 = every populated rank),
-[12] WAIT counts nCK, reads bits [12:0]) and ``0xA84 + 8n`` (INIT_STEP_ARG\ *n*: [17:0] MRS op
-code, [12:0] RCW word, [23:0] wait, [0] of DFI_HS: wait for dfi_init_complete low first; reads
-bits [23:0]). Operations: 0 END, 1 RESET_LOW (RESET_n and CKE low), 2 RESET_HIGH, 3 CKE_LOW,
+[12] WAIT counts nCK; bit 7 and [31:13] read 0) and ``0xA84 + 8n`` (INIT_STEP_ARG\ *n*: [17:0]
+MRS op code, [12:0] RCW word, [23:0] wait, [0] of DFI_HS: wait for dfi_init_complete low first;
+reads bits [23:0]). Operations: 0 END, 1 RESET_LOW (RESET_n and CKE low), 2 RESET_HIGH, 3 CKE_LOW,
 4 CKE_HIGH, 5 MRS (tMRD and tMOD by the timing engine), 6 ZQCL, 7 WAIT, 8 RCW (RDIMM control
 word: MRS to MR7), 9 DFI_HS. At server-ddr5 an MRS step is an MRW with INIT_STEP_ARG[7:0] OP,
 [15:8] MRA, [16] CW (the MR field is unused), an RCW step an MRW with [7:0] OP, [15:8] MRA and CW

@@ -354,6 +354,12 @@ model's own observations):
   swept over 36..46 cycles, so that one delay puts the acknowledge into the cycle of the
   withdrawal at the timeout: no command or data enable while dfi_ctrlupd_ack is high (test
   monitor and model), at least one such acknowledge seen, no source but tmo_ctrlupd.
+``seq_fields``
+  MPR_DATA read first after reset (random start state of every flop): 0x00000000. MRS_CMD,
+  UPD_CTRL, CTRLUPD_INTERVAL, MPR_CMD and the 16 INIT_STEP_OP / ARG written with all ones,
+  zeros and random values: each reads back the written value under its fields (the register
+  model's writable bits, typed from ``doc/registers.rst``) and 0 elsewhere; reset values
+  written back. ``regs`` checks the same masks and reset values with the other registers.
 ``seq_init_reset``
   reset of the whole block under traffic while the reset-value list holds RESET_n low, then the
   short list of ``init`` checked by the model, then checked traffic.

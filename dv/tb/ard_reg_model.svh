@@ -313,7 +313,10 @@ class ard_reg_model;
     // the list waits in step 1 (RESET_n low for 200 us): busy and PHY handshake done.
     add_reg("INIT_CTRL", 12'ha00, 32'h0, 32'h0, 32'hffff_ffff, ACC_WO);
     add_reg("INIT_STATUS", 12'ha04, 32'ha, 32'h0, 32'h0000_000f, ACC_RO);
-    add_reg("MRS_CMD", 12'ha08, 32'h0, 32'h03ff_ffff, 32'hffff_ffff, ACC_RW);
+    // MRS_CMD: [17:0] op code, [20:18] mode register, [25:24] rank, with two channels [29:28]
+    // the channel mask; the other bits read 0.
+    add_reg("MRS_CMD", 12'ha08, 32'h0, ard_tb_cfg_pkg::TB_IS_DDR5 ? 32'h331f_ffff : 32'h031f_ffff,
+            32'hffff_ffff, ACC_RW);
     add_reg("UPD_CTRL", 12'ha0c, 32'h10, 32'h1f, 32'hffff_ffff, ACC_RW);
     add_reg("TMO_INIT", 12'ha10, 32'h0010_0000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("TMO_CTRLUPD", 12'ha14, 32'h1000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
@@ -324,8 +327,14 @@ class ard_reg_model;
     add_reg("TMO_PHYUPD3", 12'ha28, 32'h1000, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("TMO_PHYUPD_RESP", 12'ha2c, 32'h200, 32'hff_ffff, 32'hffff_ffff, ACC_RW);
     add_reg("CTRLUPD_INTERVAL", 12'ha30, 32'h0, 32'hffff_ffff, 32'hffff_ffff, ACC_RW);
+    // MPR_CMD: [17:0] MR3 op code, [21:20] MPR location, [25:24] rank; MPR_DATA reads 0 until
+    // the first MPR read.
+    add_reg("MPR_CMD", 12'ha34, 32'h0, 32'h0333_ffff, 32'hffff_ffff, ACC_RW);
+    add_reg("MPR_DATA", 12'ha38, 32'h0, 32'h0, 32'hffff_ffff, ACC_RO);
+    // INIT_STEP_OPn: [3:0] operation, [6:4] mode register, [11:8] rank mask, [12] nCK; bit 7
+    // and [31:13] read 0.
     for (int n = 0; n < 16; n++) begin
-      add_reg($sformatf("INIT_STEP_OP%0d", n), 12'ha80 + 12'(8 * n), init_op_reset[n], 32'h1fff,
+      add_reg($sformatf("INIT_STEP_OP%0d", n), 12'ha80 + 12'(8 * n), init_op_reset[n], 32'h1f7f,
               32'hffff_ffff, ACC_RW);
       add_reg($sformatf("INIT_STEP_ARG%0d", n), 12'ha84 + 12'(8 * n), init_arg_reset[n],
               32'hff_ffff, 32'hffff_ffff, ACC_RW);

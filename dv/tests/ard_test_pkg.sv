@@ -90,6 +90,7 @@ package ard_test_pkg;
   `include "ard_test_seq_upd_lp.svh"
   `include "ard_test_lp_ack_race.svh"
   `include "ard_test_quiesce_idle.svh"
+  `include "ard_test_seq_fields.svh"
   `include "ard_test_seq_ctrlupd_race.svh"
   `include "ard_test_alert_fatal.svh"
   `include "ard_test_wdog_port_time.svh"
@@ -362,6 +363,10 @@ package ard_test_pkg;
       end
       "quiesce_idle": begin
         ard_test_quiesce_idle t = new(env, name, seed);
+        return t;
+      end
+      "seq_fields": begin
+        ard_test_seq_fields t = new(env, name, seed);
         return t;
       end
       "seq_ctrlupd_race": begin

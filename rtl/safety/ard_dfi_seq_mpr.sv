@@ -185,6 +185,7 @@ module ard_dfi_seq_mpr
     endcase
   end
 
+  // The captured UIs are MPR_DATA[7:0], which software reads: reset like the other fields.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r   <= P_IDLE;
@@ -193,12 +194,16 @@ module ard_dfi_seq_mpr
       valid_r   <= 1'b0;
       tmo_r     <= 1'b0;
       diff_r    <= 1'b0;
+      ui_r      <= '0;
     end else begin
       state_r <= state_nxt;
       if ((state_r == P_IDLE) && i_start) begin
         valid_r <= 1'b0;
         tmo_r   <= 1'b0;
         diff_r  <= 1'b0;
+        ui_r    <= '0;
+      end else if (state_r == P_CAPTURE) begin
+        ui_r <= ui_nxt;
       end
       if (state_r == P_CAPTURE) begin
         cap_cnt_r <= cap_cnt_r + 1'b1;
@@ -217,15 +222,10 @@ module ard_dfi_seq_mpr
     end
   end
 
-  // Wait counter and captured UIs (datapath, enabled in their states).
+  // Wait counter (datapath, enabled in its states, loaded before use).
   always_ff @(posedge i_clk) begin
     if ((state_r == P_MRS_ON) || (state_r == P_TMOD) || (state_r == P_RD)) begin
       wait_r <= wait_nxt;
-    end
-    if ((state_r == P_IDLE) && i_start) begin
-      ui_r <= '0;
-    end else if (state_r == P_CAPTURE) begin
-      ui_r <= ui_nxt;
     end
   end
 

@@ -1,7 +1,8 @@
 // ard_dfi_seq_regs: registers of the DFI sequencer.
 // Function: the 16 INIT_STEP op/arg pairs, MRS_CMD, MPR_CMD, UPD_CTRL and CTRLUPD_INTERVAL,
 // decoded from the register write stream with byte strobes and reset to their specified
-// values (the list's reset value is the DDR4 power-up sequence); the INIT_CTRL command pulses
+// values (the list's reset value is the DDR4 power-up sequence); bits without a field are not
+// stored, so they read 0 and ignore writes (doc/registers.rst); the INIT_CTRL command pulses
 // (start, mrs, mpr); the read multiplexer of the sequencer's addresses, with INIT_STATUS and
 // MPR_DATA from the sequencer.
 // Latency: a written value is in the outputs from the cycle after the write pulse; the command
@@ -46,6 +47,23 @@ module ard_dfi_seq_regs
   if ((1 << STEP_W) != INIT_STEPS) begin : g_par_check
     $error("ard_dfi_seq_regs: STEP_W must index the INIT_STEPS steps");
   end
+  if ((OP_W > 13) || (MRS_W > 30) || (MPR_W > 26)) begin : g_width_check
+    $error("ard_dfi_seq_regs: a register is stored wider than its fields");
+  end
+
+  // Fields of the registers (doc/registers.rst); every other bit reads 0 and ignores writes.
+  localparam int unsigned MPR_OP_W = 18;  // MPR_CMD [17:0]: MR3 op code
+  localparam int unsigned MPR_LOC_LSB = 20;  // MPR_CMD [21:20]: MPR location
+  localparam int unsigned MPR_RANK_LSB = 24;  // MPR_CMD [25:24]: rank
+  localparam logic [31:0] STEP_OP_FIELDS = 32'hF | (32'h7 << INIT_OP_MR_LSB) |
+      (32'hF << INIT_OP_RANK_LSB) | (32'h1 << INIT_OP_NCK_BIT);
+  // MRS_CMD: op code, mode register, rank, and with two channels (MRS_W = 30) the channel mask
+  localparam logic [31:0] MRS_CMD_FIELDS = ((32'h1 << MRS_CMD_MR_LSB) - 1) |
+      (32'h7 << MRS_CMD_MR_LSB) | (32'((1 << RANK_W) - 1) << MRS_CMD_RANK_LSB) |
+      ((MRS_W > MRS_CMD_CH_LSB) ? (32'((1 << (MRS_W - MRS_CMD_CH_LSB)) - 1) << MRS_CMD_CH_LSB) :
+                                  32'h0);
+  localparam logic [31:0] MPR_CMD_FIELDS = ((32'h1 << MPR_OP_W) - 1) | (32'h3 << MPR_LOC_LSB) |
+      (32'((1 << RANK_W) - 1) << MPR_RANK_LSB);
 
   logic [INIT_STEPS-1:0][OP_W-1:0]  step_op_r;
   logic [INIT_STEPS-1:0][ARG_W-1:0] step_arg_r;
@@ -99,17 +117,18 @@ module ard_dfi_seq_regs
     end else if (i_reg_wr_valid) begin
       if (is_step(i_reg_wr_addr) && !i_reg_wr_addr[2]) begin
         step_op_r[step_idx(i_reg_wr_addr)] <=
-            OP_W'(merge(32'(step_op_r[step_idx(i_reg_wr_addr)]), i_reg_wr_data, i_reg_wr_strb));
+            OP_W'(merge(32'(step_op_r[step_idx(i_reg_wr_addr)]), i_reg_wr_data, i_reg_wr_strb) &
+                  STEP_OP_FIELDS);
       end
       if (is_step(i_reg_wr_addr) && i_reg_wr_addr[2]) begin
         step_arg_r[step_idx(i_reg_wr_addr)] <=
             ARG_W'(merge(32'(step_arg_r[step_idx(i_reg_wr_addr)]), i_reg_wr_data, i_reg_wr_strb));
       end
       if (i_reg_wr_addr == REG_MRS_CMD) begin
-        mrs_cmd_r <= MRS_W'(merge(32'(mrs_cmd_r), i_reg_wr_data, i_reg_wr_strb));
+        mrs_cmd_r <= MRS_W'(merge(32'(mrs_cmd_r), i_reg_wr_data, i_reg_wr_strb) & MRS_CMD_FIELDS);
       end
       if (i_reg_wr_addr == REG_MPR_CMD) begin
-        mpr_cmd_r <= MPR_W'(merge(32'(mpr_cmd_r), i_reg_wr_data, i_reg_wr_strb));
+        mpr_cmd_r <= MPR_W'(merge(32'(mpr_cmd_r), i_reg_wr_data, i_reg_wr_strb) & MPR_CMD_FIELDS);
       end
       if (i_reg_wr_addr == REG_UPD_CTRL) begin
         upd_ctrl_r <= 5'(merge(32'(upd_ctrl_r), i_reg_wr_data, i_reg_wr_strb));
@@ -152,6 +171,10 @@ module ard_dfi_seq_regs
   a_cmd_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_start || o_mrs || o_mpr) |-> i_reg_wr_valid);
+  // No register holds a bit outside its fields.
+  a_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((32'(mrs_cmd_r) & ~MRS_CMD_FIELDS) == '0) && ((32'(mpr_cmd_r) & ~MPR_CMD_FIELDS) == '0));
 `endif
 
 endmodule
