@@ -551,8 +551,8 @@ Tests of the command/address error handling (``dv/tests``):
 Low-power and quiesce handshakes
 ================================
 
-``lp``, ``lp_tmo``, ``lp_ack_race``, ``quiesce``, ``quiesce_tmo`` and ``quiesce_idle``
-(both configurations; what each checks is in ``doc/units/refresh.rst``,
+``lp``, ``lp_tmo``, ``lp_ack_race``, ``quiesce``, ``quiesce_tmo``, ``quiesce_idle`` and
+``quiesce_skew`` (both configurations; what each checks is in ``doc/units/refresh.rst``,
 "Verification"; ``lp_tmo`` includes a PHY that never drops
 ``dfi_lp_ack``, the device model's ``lp_ack_stuck``). ``quiesce_scrub`` (both configurations):
 with demand scrub on, each of 6 rounds reads 3 lines per port that hold a stored one-pin error

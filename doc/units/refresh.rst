@@ -370,8 +370,10 @@ Quiesce
 
 ``i_quiesce_req`` (controller clock domain, four-phase with ``o_quiesce_ack``):
 
-1. ``o_port_gate``: each port (``ard_port_quiesce``, in its own clock domain through
-   ``ard_sync``) drops ARREADY at once, AWREADY at once unless W beats of a write whose AW is
+1. ``o_port_gate``: each port (``ard_port_quiesce``, which registers the gate in the
+   controller domain and takes that flop through ``ard_sync`` into its own clock domain: the
+   gate is a decode of the quiesce state, whose bits may change at slightly different times)
+   drops ARREADY at once, AWREADY at once unless W beats of a write whose AW is
    not yet taken have been accepted (AXI lets W lead AW; that AW is taken first), and WREADY at
    the next write-burst boundary at which every accepted AW has its WLAST. Every gate falls at
    a transaction boundary. The port answers through ``ard_sync`` once its channels are closed
@@ -475,6 +477,15 @@ the common observers and checks; ``tb_top`` drives ``i_quiesce_req`` from the te
   rank is in power-down), the request held 3,000 cycles after the acknowledge. While
   acknowledged: no self-refresh entry and no power-down entry or exit (device model), no
   command but REF and ZQCS, no data enable, no AXI request taken; traffic afterwards; no fault.
+* ``quiesce_skew``: the gate's crossing into the ports. Every port keeps reads pending; 48
+  quiesce rounds with short holds. ``tb_top`` makes every change of the quiesce state register
+  in more than one bit pass through the codes in between, one bit at a time in a random order,
+  each for a third of a port clock period after the controller clock edge (unequal clock-to-Q
+  delays of the register's flops); a port clock edge inside such a window samples what that
+  code drives into the crossing. No AR taken from 12 controller cycles after the request until
+  its release, none while acknowledged, at least 20 port clock edges inside skew windows, reads
+  answered, no fault. At RTL it shows a gate that is a decode of the state register reaching the
+  synchronizer; it cannot show glitches of the synthesized gates or skew of other registers.
 
 Run (seed 1), branch runs: ``lp_tmo``, ``quiesce`` and ``quiesce_tmo`` passed at server-rdimm
 and ``lp`` failed there on tXSDLL after several ranks left self-refresh together (fixed since by

@@ -656,6 +656,59 @@ module tb_top;
   assign u_ctrl.wq_ins_valid  = 1'b0;
   assign u_ctrl.wq_ins_addr   = '0;
 `endif
+`ifndef ARD_GLS
+  // Skew of the quiesce state register (quiesce_skew test): a change of more than one bit
+  // passes through the codes between the old and the new value, one bit at a time in a random
+  // order, each for u_ctrl.q_skew_ps after the clock edge, as unequal clock-to-Q delays of the
+  // register's flops would make it; the new value is forced back before the force is released,
+  // so the register keeps it. Logic of the controller domain samples only at the clock edges;
+  // a port clock edge inside the window samples whatever the intermediate code drives.
+  // The skew time is a run-time value (the delays are not constants).
+  // verilator lint_off ZERODLY
+  initial begin : q_skew
+    logic [2:0]  prev;
+    logic [2:0]  cur;
+    logic [2:0]  mid;
+    int unsigned pos[$];
+    prev = '0;
+    u_ctrl.q_skew_en     = 1'b0;
+    u_ctrl.q_skew_ps     = 0;
+    u_ctrl.q_skew_n      = 0;
+    u_ctrl.q_skew_edges  = 0;
+    u_ctrl.q_skew_active = 1'b0;
+    forever begin
+      @(posedge clk);
+      #1;
+      cur = g_dut.u_dut.u_ddrc.g_ch[0].u_channel.u_refresh.u_quiesce.state_r;
+      if (u_ctrl.q_skew_en && ($countones(cur ^ prev) > 1) && (u_ctrl.q_skew_ps > 0)) begin
+        pos.delete();
+        for (int b = 0; b < 3; b++) if (cur[b] != prev[b]) pos.push_back(b);
+        pos.shuffle();
+        mid = prev;
+        u_ctrl.q_skew_n++;
+        u_ctrl.q_skew_active = 1'b1;
+        for (int k = 0; k < pos.size() - 1; k++) begin
+          mid[pos[k]] = cur[pos[k]];
+          force g_dut.u_dut.u_ddrc.g_ch[0].u_channel.u_refresh.u_quiesce.state_r =
+              ard_refresh_regs_pkg::ref_q_state_e'(mid);
+          #(u_ctrl.q_skew_ps);
+        end
+        force g_dut.u_dut.u_ddrc.g_ch[0].u_channel.u_refresh.u_quiesce.state_r =
+            ard_refresh_regs_pkg::ref_q_state_e'(cur);
+        release g_dut.u_dut.u_ddrc.g_ch[0].u_channel.u_refresh.u_quiesce.state_r;
+        u_ctrl.q_skew_active = 1'b0;
+      end
+      prev = cur;
+    end
+  end
+  // verilator lint_on ZERODLY
+
+  for (genvar p = 0; p < NP; p++) begin : g_skew_edges
+    always @(posedge aclk[p]) begin
+      if (u_ctrl.q_skew_active) u_ctrl.q_skew_edges++;
+    end
+  end
+`endif
 `endif  // ARD_CFG_SERVER_DDR5
 
   // -------------------------------------------------------------------------------------------

@@ -90,6 +90,7 @@ package ard_test_pkg;
   `include "ard_test_seq_upd_lp.svh"
   `include "ard_test_lp_ack_race.svh"
   `include "ard_test_quiesce_idle.svh"
+  `include "ard_test_quiesce_skew.svh"
   `include "ard_test_seq_fields.svh"
   `include "ard_test_seq_ctrlupd_race.svh"
   `include "ard_test_alert_fatal.svh"
@@ -363,6 +364,10 @@ package ard_test_pkg;
       end
       "quiesce_idle": begin
         ard_test_quiesce_idle t = new(env, name, seed);
+        return t;
+      end
+      "quiesce_skew": begin
+        ard_test_quiesce_skew t = new(env, name, seed);
         return t;
       end
       "seq_fields": begin

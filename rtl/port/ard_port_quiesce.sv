@@ -1,6 +1,8 @@
 // ard_port_quiesce: quiesce gating of one AXI port, in the port clock domain.
-// Function: the controller's quiesce level crosses into the port domain (ard_sync). While it
-// is high, ARREADY is low, AWREADY is low except for the address of a write whose W beats
+// Function: the controller's quiesce level is registered in the controller domain and that
+// flop crosses into the port domain (ard_sync): a decode of several state bits can pass
+// through another code while they change, and the port clock could capture it. While it is
+// high, ARREADY is low, AWREADY is low except for the address of a write whose W beats
 // were already taken (AXI lets W lead AW; that AW completes a transaction that has started),
 // and WREADY goes low at the next write-burst boundary at which every accepted AW has its
 // WLAST (W beats of accepted writes still flow, so no write is left half taken). Every gate
@@ -8,8 +10,8 @@
 // transaction is answered (a B for each AW, an RLAST for each AR, counted at the AXI
 // handshakes, so no response is left in a port FIFO), o_quiet rises (crossed back into the
 // controller domain). Release opens every channel at once and drops o_quiet.
-// Latency: gating 2 port cycles after i_quiesce; o_quiet 3 port cycles + 2 controller cycles
-// after the channels are closed and the last response handshake.
+// Latency: gating 1 controller cycle + 2 port cycles after i_quiesce; o_quiet 3 port cycles
+// + 2 controller cycles after the channels are closed and the last response handshake.
 // Handshakes: gates AXI ready only (valid is never blocked; AXI allows ready low at any time).
 module ard_port_quiesce (
   // Controller clock domain
@@ -34,6 +36,7 @@ module ard_port_quiesce (
   localparam int unsigned OWED_W = 8;  // AWs without WLAST, or WLASTs ahead of their AW
   localparam int unsigned OUT_W = 8;  // accepted transactions without their response (<= 64)
 
+  logic                     q_src_r;      // i_quiesce registered: the crossing's source flop
   logic                     q_a;
   logic signed [OWED_W-1:0] owed_r;
   logic                     in_burst_r;
@@ -42,13 +45,23 @@ module ard_port_quiesce (
   logic [OUT_W-1:0]         wr_out_r;     // AWs without B
   logic [OUT_W-1:0]         rd_out_r;     // ARs without RLAST
 
+  // The synchronizer takes a flop of the controller domain, never a decode: the first port
+  // flop samples at any time of the controller cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      q_src_r <= 1'b0;
+    end else begin
+      q_src_r <= i_quiesce;
+    end
+  end
+
   ard_sync #(
     .WIDTH (1),
     .STAGES(2)
   ) u_sync_req (
     .i_clk   (i_aclk),
     .i_rst_n (i_arst_n),
-    .i_d     (i_quiesce),
+    .i_d     (q_src_r),
     .o_q     (q_a)
   );
 
