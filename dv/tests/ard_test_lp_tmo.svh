@@ -167,11 +167,14 @@ class ard_test_lp_tmo extends ard_test_lp_base;
     int unsigned n_flt;
     int unsigned n_cmd;
     bit [31:0]   v;
-    n_ack = n_edges(E_ACK_RISE);
     traffic(10, 50);
     env.drain(drain_cycles);
     wait_req("ack held", t_req);
     if (t_req < 0) return;
+    // The acknowledge of this request: the first rise from its own rise on (a request of the
+    // previous idle period may have been acknowledged after this phase began).
+    n_ack = 0;
+    while (n_ack < n_edges(E_ACK_RISE) && edge_at(E_ACK_RISE, n_ack) < t_req) n_ack++;
     wait_edge(E_ACK_RISE, n_ack, tmo, t_ack);
     if (t_ack < 0) begin
       fail("ack held: request not acknowledged");
@@ -203,8 +206,8 @@ class ard_test_lp_tmo extends ard_test_lp_base;
       fail($sformatf("ack held: fault %0d cycles after the withdrawal, T = %0d", t_flt - t_fall, tmo
            ));
     end
-    $display("lp_tmo test: ack held: fault %0d cycles after the request fell (T = %0d)",
-             t_flt - t_fall, tmo);
+    $display("lp_tmo test: ack held: request %0d, acknowledge %0d, fell %0d, fault %0d cycles %s",
+             t_req, t_ack, t_fall, t_flt - t_fall, $sformatf("after it (T = %0d)", tmo));
     expect_fault("ack held", SRC_TMO_LP, SEV_FATAL);
     rd_reg(A_REF_FAULT, v);
     if (v != 32'h4) fail($sformatf("ack held: REF_FAULT %08h, expected 4", v));
