@@ -133,6 +133,15 @@ Weaknesses found by reasoning
   recomputing the ranks' stagger lead: at server-rdimm rank 0 can lead the DRAM's count by up
   to two intervals, one more than the pull-in limit (refresh page, "Mode change at run time").
   Not tested (``refresh_fgr +TEMP2X=1`` sets it before the first interval ends).
+* MPR read (INIT_CTRL.mpr) of a rank in power-down or self-refresh: the read holds queue issue
+  from its start, and with it the refresh manager's maintenance requester, whose PDX or SRX its
+  MRS to MR3 needs, so the read waits without end with issue held (``doc/units/safety.rst``,
+  "Limits of this build", says it waits for the exit). Not tested.
+* Quiesce without quiesce_sr: a rank that is in power-down at the close and is woken while
+  acknowledged by a REF at its postponement limit or by the periodic ZQCS gets PDX, the command
+  and then a PREA (its close flag is set only by a PREA or SRE of the close), so PDX and PREA
+  go out beside REF and ZQCS while acknowledged. Not tested (``quiesce_idle`` holds 3,000
+  cycles, short of a postponement limit, and no ZQCS falls due).
 * A refresh mode change holds the quiesce and low-power entries until it is applied and waits
   while software holds a rank in self-refresh; a software MRS to MR3 outside the mode-change
   procedure is not seen by the refresh manager.
@@ -203,6 +212,11 @@ Testbench:
 Checks not run
 --------------
 
+* The refresh manager (``ard_refresh``, ``ard_refresh_lp``, ``ard_refresh_rank``), the DFI
+  sequencer (``ard_dfi_seq*``), ``ard_port_quiesce`` and the top-level wiring changed after the
+  synthesis and layout runs named in ``doc/units/synthesis.rst`` and the README: no ``make
+  synth``, ``make pnr`` or ``make xcheck`` has run on them (``doc/testplan.rst``, "Runs of the
+  PHY update, low-power, quiesce and register mends").
 * Coverage: ``make coverage`` has not been run whole on the current tree, so no per-unit table
   of line and branch coverage and no full list of missed functional bins exists; the last
   figure is of the automotive-x8 tests alone on an earlier tree (lines 93.1 %, branches 91.3 %;

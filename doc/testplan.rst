@@ -1984,6 +1984,48 @@ wall time, at least 101 minutes on 2 cores by CPU time (within the 120-minute li
 about 9,000 CPU s is missed); the runner's estimate for the test stage on 8 idle cores 22.9
 minutes.
 
+Runs of the PHY update, low-power, quiesce and register mends
+-------------------------------------------------------------
+
+Seed 1 of each test, ``dv/run_tests.py --build <dir> --jobs 1 --no-build --only
+top.<config>.<test>.s1`` after one build per configuration (``--jobs 2 --build-jobs 2``), on
+the shared host. "Before" is the branch's base tree (``35a69b1``) with this tree's testbench
+and tests; "after" is this tree.
+
+* ``seq_upd_lp``: before, both configurations fail ("power-down, type 0: PHY update of type 0
+  not acknowledged in 2000 cycles"); after, both pass (server-rdimm 12 updates, the largest
+  acknowledge latency 25 cycles; automotive-x8 8 updates, 7 cycles).
+* ``lp_ack_race``: before, both stop on the device model's "DFI_LP: ... CKE rises in low
+  power" (server-rdimm rank 3 in round 3, automotive-x8 rank 0); after, both pass (5 and 4
+  rounds withdrew the request in the cycle of the acknowledge).
+* ``seq_ctrlupd_race``: before, both stop on "DFI_UPD: command or data during an acknowledged
+  ctrlupd" (a RD and a PRE while the acknowledge was held after the withdrawal at the timeout);
+  after, both pass (2 acknowledges in the cycle of a withdrawal each).
+* ``quiesce_idle``: before, both fail (server-rdimm round 0: 4 self-refresh entries while
+  acknowledged; the power-down rounds also power-down exits and PREAs; automotive-x8: 1); after,
+  both pass.
+* ``quiesce_skew``: before, both fail (server-rdimm 65 AR taken while gated, 275 port clock
+  edges in skew windows; automotive-x8 36 AR, 142 edges); after, both pass (0 AR; 251 and 133
+  edges).
+* ``seq_fields``: before, both fail ("MPR_DATA after reset 000000ea", and the read-back of
+  MRS_CMD, MPR_CMD and every INIT_STEP_OP); ``regs`` fails too (41 and 36 APB errors on the
+  same registers); after, both tests pass at both configurations.
+* ``lp_tmo``: on this tree before its drop phase was corrected, automotive-x8 failed ("ack
+  held: no fault within 141 cycles of the withdrawal", the phase had taken an earlier
+  request's acknowledge for its own) and server-rdimm passed; after the correction both pass.
+
+The tests of the changed units on this tree's RTL (the server-rdimm runs on a build whose RTL
+differed only in a comment), every one passing: at both configurations ``lp``, ``lp_tmo``,
+``quiesce``, ``quiesce_tmo``, ``quiesce_scrub``, ``refresh``, ``refresh_pwr``, ``refresh_sr_rmw``,
+``seq_upd``, ``seq_mrs``, ``seq_mpr_cim``, ``seq_mpr_alert``, ``seq_init_reset``, ``init``,
+``wdog_tmo``, ``wdog_progress``, ``failsafe_tmo_phyupd``, ``failsafe_tmo_ctrlupd``, ``sw_driver``,
+``smoke``, ``reset`` and ``regs``; ``init_rcw`` at server-rdimm; at server-ddr5 (no power-down or
+self-refresh there; the two-channel wiring of the rank state, the sequencer's registers and the port
+gate) ``smoke``, ``reset``, ``backpressure``, ``regs_ddr5`` and ``ddr5_rand_mix``. ``make lint``
+(Verilator -Wall and slang on the three configurations), ``make elab`` (three configurations) and
+the ``ard_refresh_rank`` proof passed. Not run: the rest of the lists, coverage, mutants, synthesis,
+layout and ``make xcheck`` (the changed units have no synthesized or routed netlist of this tree).
+
 Record moved from the README
 ----------------------------
 
