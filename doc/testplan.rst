@@ -397,6 +397,24 @@ model's own observations):
   closed in the model at the acknowledge), each acknowledged within TMO_PHYUPD_RESP, no command
   or data enable while acknowledged; controller updates every 700 cycles under traffic (spacing
   within the drain time); a controller update after self-refresh exit (REF_PWR_CTRL.sr_req).
+``seq_upd_lp``
+  PHY updates of every type with UPD_CTRL = 0xF (precharge first) while ranks are in
+  precharge power-down (REF_PD_IDLE random 20..50, every rank idle), beside a busy rank 0
+  (server-rdimm) and in self-refresh (REF_PWR_CTRL.sr_req): each acknowledged within
+  TMO_PHYUPD_RESP (512 cycles), every bank closed in the model at the acknowledge, no command or
+  data enable while acknowledged, no fault source, traffic answered after each phase.
+``seq_ctrlupd_race``
+  controller updates every 400 cycles under traffic with TMO_CTRLUPD = 40 (tmo_ctrlupd at CE);
+  the agent keeps dfi_ctrlupd_ack 8 cycles after the request falls and answers after a delay
+  swept over 36..46 cycles, so that one delay puts the acknowledge into the cycle of the
+  withdrawal at the timeout: no command or data enable while dfi_ctrlupd_ack is high (test
+  monitor and model), at least one such acknowledge seen, no source but tmo_ctrlupd.
+``seq_fields``
+  MPR_DATA read first after reset (random start state of every flop): 0x00000000. MRS_CMD,
+  UPD_CTRL, CTRLUPD_INTERVAL, MPR_CMD and the 16 INIT_STEP_OP / ARG written with all ones,
+  zeros and random values: each reads back the written value under its fields (the register
+  model's writable bits, typed from ``doc/registers.rst``) and 0 elsewhere; reset values
+  written back. ``regs`` checks the same masks and reset values with the other registers.
 ``seq_init_reset``
   reset of the whole block under traffic while the reset-value list holds RESET_n low, then the
   short list of ``init`` checked by the model, then checked traffic.
@@ -588,8 +606,9 @@ Tests of the command/address error handling (``dv/tests``):
 Low-power and quiesce handshakes
 ================================
 
-``lp``, ``lp_tmo``, ``quiesce`` and ``quiesce_tmo`` (both configurations; what each checks is in
-``doc/units/refresh.rst``, "Verification"; ``lp_tmo`` includes a PHY that never drops
+``lp``, ``lp_tmo``, ``lp_ack_race``, ``quiesce``, ``quiesce_tmo``, ``quiesce_idle`` and
+``quiesce_skew`` (both configurations; what each checks is in ``doc/units/refresh.rst``,
+"Verification"; ``lp_tmo`` includes a PHY that never drops
 ``dfi_lp_ack``, the device model's ``lp_ack_stuck``). ``quiesce_scrub`` (both configurations):
 with demand scrub on, each of 6 rounds reads 3 lines per port that hold a stored one-pin error
 and raises the quiesce request in the cycle after the first of those reads is taken, so that
@@ -1005,7 +1024,8 @@ no command before ``dfi_init_complete``. Any other command before the end of the
 violation (``INIT``). The values of the sequence's mode registers are compared with the
 configuration: MR0 CL and BL8, MR2 CWL, MR3 gear-down, MR5 parity latency, MR6 tCCD_L (``MR``).
 
-DFI protocol: no command and no data enable while a controller update is acknowledged or a PHY
+DFI protocol: no command and no data enable while a controller update is acknowledged (the
+request high and answered, or ``dfi_ctrlupd_ack`` still high after the request fell) or a PHY
 update is acknowledged, ``dfi_phyupd_ack`` only for a request and held until the request
 drops (``DFI_UPD``). Low-power control interface (``DFI_LP``): ``dfi_lp_ctrl_req`` and
 ``dfi_lp_data_req`` move together; a request rises only with ``dfi_lp_ack`` low and every rank
@@ -1018,11 +1038,12 @@ request fell, no command, no data enable and no CKE rise.
 PHY-side knobs (``ard_ddr4_cfg``): ``init_delay`` / ``init_missing`` (``dfi_init_complete`` late
 or never), ``ctrlupd_ack_delay`` / ``ctrlupd_ack_max`` / ``ctrlupd_ack_missing`` and
 ``lp_ack_delay`` / ``lp_ack_max`` / ``lp_ack_missing`` (acknowledge delay drawn per request in
-[delay, max], or never), ``lp_ack_off_max`` (``dfi_lp_ack`` held a drawn 0..max cycles after the
-request falls), ``phyupd_auto`` with ``phyupd_types``, ``phyupd_gap_min/max`` and
-``phyupd_hold[type]`` (PHY update requests of the chosen types at random times, each held its
-time after the acknowledge; ``request_phyupd`` for a directed one), and ``force_alert_low``
-(ALERT_n held low for a number of cycles or until ``release_alert``).
+[delay, max], or never), ``ctrlupd_ack_off`` (``dfi_ctrlupd_ack`` held that many cycles after
+the request falls), ``lp_ack_off_min`` / ``lp_ack_off_max`` (``dfi_lp_ack`` held a drawn
+min..max cycles after the request falls), ``phyupd_auto`` with ``phyupd_types``,
+``phyupd_gap_min/max`` and ``phyupd_hold[type]`` (PHY update requests of the chosen types at
+random times, each held its time after the acknowledge; ``request_phyupd`` for a directed one),
+and ``force_alert_low`` (ALERT_n held low for a number of cycles or until ``release_alert``).
 
 CA error injection: ``inject_ca_error(n_pins, filter, count, rank, skip, pool)`` flips 1, 2 or
 all 24 CA pins (or ``inject_ca_error_mask``: given pins) of the next matching commands; the
@@ -2049,6 +2070,48 @@ automotive-x8 481, ``unit_cim`` 407), elab 366, formal 187; in all 12,064 CPU s 
 wall time, at least 101 minutes on 2 cores by CPU time (within the 120-minute limit; the aim of
 about 9,000 CPU s is missed); the runner's estimate for the test stage on 8 idle cores 22.9
 minutes.
+
+Runs of the PHY update, low-power, quiesce and register mends
+-------------------------------------------------------------
+
+Seed 1 of each test, ``dv/run_tests.py --build <dir> --jobs 1 --no-build --only
+top.<config>.<test>.s1`` after one build per configuration (``--jobs 2 --build-jobs 2``), on
+the shared host. "Before" is the branch's base tree (``35a69b1``) with this tree's testbench
+and tests; "after" is this tree.
+
+* ``seq_upd_lp``: before, both configurations fail ("power-down, type 0: PHY update of type 0
+  not acknowledged in 2000 cycles"); after, both pass (server-rdimm 12 updates, the largest
+  acknowledge latency 25 cycles; automotive-x8 8 updates, 7 cycles).
+* ``lp_ack_race``: before, both stop on the device model's "DFI_LP: ... CKE rises in low
+  power" (server-rdimm rank 3 in round 3, automotive-x8 rank 0); after, both pass (5 and 4
+  rounds withdrew the request in the cycle of the acknowledge).
+* ``seq_ctrlupd_race``: before, both stop on "DFI_UPD: command or data during an acknowledged
+  ctrlupd" (a RD and a PRE while the acknowledge was held after the withdrawal at the timeout);
+  after, both pass (2 acknowledges in the cycle of a withdrawal each).
+* ``quiesce_idle``: before, both fail (server-rdimm round 0: 4 self-refresh entries while
+  acknowledged; the power-down rounds also power-down exits and PREAs; automotive-x8: 1); after,
+  both pass.
+* ``quiesce_skew``: before, both fail (server-rdimm 65 AR taken while gated, 275 port clock
+  edges in skew windows; automotive-x8 36 AR, 142 edges); after, both pass (0 AR; 251 and 133
+  edges).
+* ``seq_fields``: before, both fail ("MPR_DATA after reset 000000ea", and the read-back of
+  MRS_CMD, MPR_CMD and every INIT_STEP_OP); ``regs`` fails too (41 and 36 APB errors on the
+  same registers); after, both tests pass at both configurations.
+* ``lp_tmo``: on this tree before its drop phase was corrected, automotive-x8 failed ("ack
+  held: no fault within 141 cycles of the withdrawal", the phase had taken an earlier
+  request's acknowledge for its own) and server-rdimm passed; after the correction both pass.
+
+The tests of the changed units on this tree's RTL (the server-rdimm runs on a build whose RTL
+differed only in a comment), every one passing: at both configurations ``lp``, ``lp_tmo``,
+``quiesce``, ``quiesce_tmo``, ``quiesce_scrub``, ``refresh``, ``refresh_pwr``, ``refresh_sr_rmw``,
+``seq_upd``, ``seq_mrs``, ``seq_mpr_cim``, ``seq_mpr_alert``, ``seq_init_reset``, ``init``,
+``wdog_tmo``, ``wdog_progress``, ``failsafe_tmo_phyupd``, ``failsafe_tmo_ctrlupd``, ``sw_driver``,
+``smoke``, ``reset`` and ``regs``; ``init_rcw`` at server-rdimm; at server-ddr5 (no power-down or
+self-refresh there; the two-channel wiring of the rank state, the sequencer's registers and the port
+gate) ``smoke``, ``reset``, ``backpressure``, ``regs_ddr5`` and ``ddr5_rand_mix``. ``make lint``
+(Verilator -Wall and slang on the three configurations), ``make elab`` (three configurations) and
+the ``ard_refresh_rank`` proof passed. Not run: the rest of the lists, coverage, mutants, synthesis,
+layout and ``make xcheck`` (the changed units have no synthesized or routed netlist of this tree).
 
 Record moved from the README
 ----------------------------

@@ -70,6 +70,11 @@ Interfaces
      - out
      - per rank: after SRX, until its REFs and ZQ are issued and tXSDLL has passed (no ACT
        and no column command from the scheduler)
+   * - ``o_rank_pd_sr``
+     - out
+     - per rank: in precharge power-down or self-refresh (registered power state; every bank
+       closed). The DFI sequencer asks for no PREA of such a rank before a PHY update
+       (``doc/units/safety.rst``, "PHY and controller updates")
    * - ``o_fault_tmo_lp``
      - out
      - pulse: no dfi_lp_ack within the programmed time, or dfi_lp_ack still high the
@@ -265,8 +270,9 @@ until the write queue retires it (after its data left), a read until its data re
   (pull-in) are done; the scheduler precharges open banks first. In power-down the postponed
   REFs wait. Exit (PDX) on a queue entry, an urgent REF, a ZQ, a software request or a
   self-refresh entry; the timing engine keeps tCKE, tXP and tRFC.
-* **Self-refresh**: SRE after REF_SR_IDLE idle cycles (0: off), on REF_PWR_CTRL.sr_req, or
-  at the end of a quiesce with REF_CTRL.quiesce_sr (a rank in power-down leaves it first).
+* **Self-refresh**: SRE after REF_SR_IDLE idle cycles (0: off; not while a quiesce closes or
+  holds the ranks closed, as for the power-down entry), on REF_PWR_CTRL.sr_req, or at the end
+  of a quiesce with REF_CTRL.quiesce_sr (a rank in power-down leaves it first).
   The debt and the interval count stand still in self-refresh, so the postponed REFs before
   entry and after exit stay within 8 together; after SRX the postponed REFs are paid first,
   then the ZQ. Exit on a queue entry (an entry by the idle timer), or when the software or
@@ -335,7 +341,10 @@ self-refresh on every rank with REF_CTRL.sr_clk_dis waits tCKSRE and raises
 ``dfi_lp_ctrl_req`` and ``dfi_lp_data_req`` rise with ``dfi_lp_wakeup`` from REF_LP (the
 self-refresh value when every rank self-refreshes, else the power-down value). A wake-up
 need withdraws the request, also before the ack; the exit waits until ``dfi_lp_ack`` is low,
-starts the clock, waits tCKSRX and only then lets the ranks issue PDX / SRX. A new request
+starts the clock, waits tCKSRX and only then lets the ranks issue PDX / SRX. The acknowledge
+counts as low only from the second cycle after the withdrawal on: a PHY may raise it in the
+cycle of the withdrawal (answering the request it saw the cycle before) or one cycle later
+through an input register, and the unit registers the pin. A new request
 rises only once the acknowledge of the last one has fallen.
 
 Timeout. REF_LP[31:16] is the one low-power acknowledge timeout of the block (0: no check);
@@ -363,8 +372,10 @@ Quiesce
 
 ``i_quiesce_req`` (controller clock domain, four-phase with ``o_quiesce_ack``):
 
-1. ``o_port_gate``: each port (``ard_port_quiesce``, in its own clock domain through
-   ``ard_sync``) drops ARREADY at once, AWREADY at once unless W beats of a write whose AW is
+1. ``o_port_gate``: each port (``ard_port_quiesce``, which registers the gate in the
+   controller domain and takes that flop through ``ard_sync`` into its own clock domain: the
+   gate is a decode of the quiesce state, whose bits may change at slightly different times)
+   drops ARREADY at once, AWREADY at once unless W beats of a write whose AW is
    not yet taken have been accepted (AXI lets W lead AW; that AW is taken first), and WREADY at
    the next write-burst boundary at which every accepted AW has its WLAST. Every gate falls at
    a transaction boundary. The port answers through ``ard_sync`` once its channels are closed
@@ -461,6 +472,27 @@ the common observers and checks; ``tb_top`` drives ``i_quiesce_req`` from the te
   quiesce never reaches the acknowledge, fault source 22 (fatal) is reported within 8 cycles
   after the limit, once per request; when the port takes its responses the acknowledge rises
   and the release resumes traffic.
+* ``lp_ack_race``: handshake in power-down (REF_PD_IDLE 20); the agent acknowledges 70 cycles
+  after the request and drops the acknowledge 10 cycles after the request falls. A first round
+  measures the acknowledge delay and the read-to-withdrawal latency; 28 rounds then time a read
+  so that its wake-up withdraws the request around the cycle of the acknowledge (submit time
+  swept over -3..+3 cycles of the estimate). No CKE rise and no command while ``dfi_lp_ack`` is
+  high (the test's monitor and the device model), reads answered, no fault; at least one round
+  must withdraw the request in the cycle in which the acknowledge rises.
+* ``quiesce_idle``: REF_SR_IDLE random 300..600, quiesce_sr off, four rounds with REF_PD_IDLE 0
+  (the request right after the traffic: ranks closed by PREA) and 30 (the request once every
+  rank is in power-down), the request held 3,000 cycles after the acknowledge. While
+  acknowledged: no self-refresh entry and no power-down entry or exit (device model), no
+  command but REF and ZQCS, no data enable, no AXI request taken; traffic afterwards; no fault.
+* ``quiesce_skew``: the gate's crossing into the ports. Every port keeps reads pending; 48
+  quiesce rounds with short holds. ``tb_top`` makes every change of the quiesce state register
+  in more than one bit pass through the codes in between, one bit at a time in a random order,
+  each for a third of a port clock period after the controller clock edge (unequal clock-to-Q
+  delays of the register's flops); a port clock edge inside such a window samples what that
+  code drives into the crossing. No AR taken from 12 controller cycles after the request until
+  its release, none while acknowledged, at least 20 port clock edges inside skew windows, reads
+  answered, no fault. At RTL it shows a gate that is a decode of the state register reaching the
+  synchronizer; it cannot show glitches of the synthesized gates or skew of other registers.
 
 Run (seed 1), branch runs: ``lp_tmo``, ``quiesce`` and ``quiesce_tmo`` passed at server-rdimm
 and ``lp`` failed there on tXSDLL after several ranks left self-refresh together (fixed since by
