@@ -116,6 +116,11 @@ Weaknesses found by reasoning
   the DRAM ignored after a CA parity error and the recovery re-issued is counted twice, and a
   later self-refresh exit can ask for extra REFs that the DRAM does not need (an ACT after it
   would be flagged). Not tested.
+* server-ddr5, checking only: a command that the monitor's early-phase injection moved onto a
+  taken CA phase passes the monitor, and the DDR5 command stage's phase multiplexer drops or
+  splits one of the words; a read that lost its words still raises the read data enable of
+  ``ard_channel_ddr5_dfi``. At DDR4 the lost column command is dropped whole (``ard_dfi_cmd``).
+  Not tested at server-ddr5.
 * Alert recovery: after the consecutive-alert limit or the ALERT_n timeout the limit's trigger
   is not replayed; the fail-safe state then answers every outstanding transaction
   (``doc/units/safety.rst``).

@@ -528,6 +528,17 @@ Tests of the command/address error handling (``dv/tests``):
   + tWR in place of tRTP for writes, used when the read D is a multiple of 4), read from the
   timing registers, and the injection moves it D mod 4 phases earlier, to phase 0. The
   same-cycle dependent column command is checked directly in the monitor's unit testbench.
+* ``cim_phase_move``: the early-phase injection with checking only. Reads of preloaded lines in
+  rounds, open page policy (a dropped RDA would leave its bank open, which checking only does
+  not recover); in each the n-th ACT (n from 6 to 29) is moved 1 (three rounds of four), 2 or 3
+  phases earlier. The
+  controller's row timing (tRP, tRC, tRRD_S, tRRD_L, tFAW, tRFC) is programmed 3 nCK above the
+  device model's and periodic ZQ is off, so a moved ACT that meets no other command is legal at
+  the model. A moved ACT on the phase of its cycle's column command must not stop the run: the
+  column command is flagged (RULE_SAME_PHASE, not blocked), the DFI carries the ACT, and the
+  read is retried; the rounds go on until three ended so (at most 200), at least one must, no
+  error response is accepted, no command is blocked, and the device model and the scoreboard
+  find no error.
 
 
 Low-power and quiesce handshakes

@@ -221,7 +221,8 @@ any command but PDX in power-down, any but SRX in self-refresh, PDX or SRX outsi
 command that MPR mode does not allow, or an MPR read with a bank open ("MPR mode"); a
 command to a rank that is not populated (``rank_en``); a command code outside its slot (RD/WR in
 the row slot, anything but RD/RDA/WR/WRA in the column slot); two commands on one phase (the
-column command is flagged: ``ard_dfi_cmd`` gives the phase to the row command); a command on an
+column command is flagged: ``ard_dfi_cmd`` gives the phase to the row command and drops the
+column command with its read data enable, ODT and write data); a command on an
 odd nCK with gear-down on; an SRE without a REF since the rank's last SRX (``RULE_SRE_REF``,
 code 40); an ACT, RD or WR while extra REFs of the 2x / 4x mode are owed after an SRX
 (``RULE_SRX_REF``, code 41). A PRE to an idle bank is legal in DDR4 (the standard treats it

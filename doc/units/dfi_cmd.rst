@@ -10,17 +10,24 @@ started by a command) and ``ard_dfi_cmd_dly`` (a programmable delay of a per-pha
 Interfaces
 ==========
 
-Inputs: ``i_row_cmd``, ``i_col_cmd`` (each with its phase, never the same phase), the final
-commands of the command integrity monitor ``ard_cim`` (the scheduler's registered commands after
-the monitor's injection and blocking: a blocked command has ``valid`` low and leaves a deselect
-on its phase), ``i_par_inv`` (per phase, invert the CA parity: the monitor's diagnostic
-injection), ``i_wr_drop`` / ``i_wr_drop_phase`` (a WR of the scheduler that the monitor
-blocked), ``i_cke`` (per rank, from the power manager and the initialization sequencer),
+Inputs: ``i_row_cmd``, ``i_col_cmd`` (each with its phase), the final commands of the command
+integrity monitor ``ard_cim`` (the scheduler's registered commands after the monitor's injection
+and blocking: a blocked command has ``valid`` low and leaves a deselect on its phase). The
+scheduler never puts its two commands on one phase (``ard_sched`` and ``ard_timing`` assert
+it on its commands, before the monitor's injection); the monitor's early-phase injection can,
+and with
+checking only the monitor flags the column command and lets it pass: the row command then takes
+the phase and the column command is dropped whole (no read data enable, no ODT, its write data
+masked as for a blocked WR). Further inputs: ``i_par_inv`` (per phase, invert the CA parity: the
+monitor's diagnostic injection), ``i_wr_drop`` / ``i_wr_drop_phase`` (a WR of the scheduler that
+the monitor blocked, and the scheduler's phase of its column command), ``i_cke`` (per rank, from
+the power manager and the initialization sequencer),
 ``i_reset_n``, and the registers ``i_dfi`` (ODT maps, ``trddata_en``, ``tphy_wrlat``,
 ``ca_parity_en``, ``wr_crc_en``) and ``i_tim`` (CL, CWL, preambles). Outputs: the DFI command
 signals per phase (see the block specification, "DFI conventions"), ``dfi_rddata_en`` /
-``dfi_rddata_cs_n`` per phase, and ``o_wrdata_mask``: per phase, the data phases of a blocked WR
-(``tphy_wrlat`` phases after its phase, 4 phases, 5 with write CRC), with which ``ard_channel``
+``dfi_rddata_cs_n`` per phase, and ``o_wrdata_mask``: per phase, the data phases of a blocked
+or dropped WR (``tphy_wrlat`` phases after the scheduler's phase of it, 4 phases, 5 with write
+CRC), with which ``ard_channel``
 clears ``dfi_wrdata_en`` (and sets ``dfi_wrdata_cs_n``) of the write path, since the write path
 sends the data of every WR of the scheduler.
 

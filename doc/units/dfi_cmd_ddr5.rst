@@ -69,8 +69,11 @@ Phases and two-cycle commands
   latency; restricting the start phase instead would leave phase 3 of every cycle unusable for
   two-cycle commands, a quarter of the column slot's phases.
 * No two CA words on one phase: the scheduler keeps the phases of the two slots and of the held
-  word apart. The stage does not arbitrate; concurrent assertions check it (``a_one_source``
-  per phase).
+  word apart (asserted on its commands, before the monitor's injection, by ``ard_sched`` and, for
+  phase 0, by ``ard_channel``). The stage does not arbitrate: a command that the monitor's
+  injection moved onto a taken phase is flagged by the monitor and, with checking only, passes;
+  the phase multiplexer then takes the first of row command, its second word, column command,
+  its second word and the held word.
 * Idle phases are deselects: CS_n high on every rank, CA[13:0] low.
 
 Both slots together fit in one cycle: for example an ACT on phases 0-1 and a RD on phases 2-3,
@@ -141,8 +144,7 @@ Assertions
 ==========
 
 At the end of the module (``ifndef SYNTHESIS``): each slot carries a command of its kind, to an
-existing rank; at most one CA word per phase (both slots, both cycles, the held word); at most
-one rank selected per phase; after the first cycle of a two-cycle command (CA1 low with a chip
+existing rank; at most one rank selected per phase; after the first cycle of a two-cycle command (CA1 low with a chip
 select low) the next phase, across a cycle boundary too, deselects every rank.
 
 Verification

@@ -68,6 +68,7 @@ package ard_test_pkg;
   `include "ard_test_wr_crc_err.svh"
   `include "ard_test_alert_crc_retry.svh"
   `include "ard_test_cim_block_dep.svh"
+  `include "ard_test_cim_phase_move.svh"
   `include "ard_elog_sb.svh"
   `include "ard_test_scrub_base.svh"
   `include "ard_test_scrub_patrol.svh"
@@ -326,6 +327,10 @@ package ard_test_pkg;
       end
       "cim_block_dep": begin
         ard_test_cim_block_dep t = new(env, name, seed);
+        return t;
+      end
+      "cim_phase_move": begin
+        ard_test_cim_phase_move t = new(env, name, seed);
         return t;
       end
       "lp": begin

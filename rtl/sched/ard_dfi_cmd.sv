@@ -4,11 +4,15 @@
 // A16..A14, BG, BA, A17..A0 with A10 = auto-precharge / all banks and A12 = BL8), deselect
 // (CS_n high) on the other phases, the even CA parity over ACT_n, RAS_n, CAS_n, WE_n, BG, BA,
 // A17..A0 (with CA parity enabled; i_par_inv inverts it on a phase for the monitor's
-// diagnostic injection), CKE per rank (i_cke and the PDE/PDX/
-// SRE/SRX commands), ODT per rank from the programmed write/read ODT maps, dfi_rddata_en
-// with dfi_rddata_cs_n on the four phases that start trddata_en phases after each RD, and the
+// diagnostic injection), CKE per rank (the PDE/PDX/SRE/SRX commands, held low by i_cke), ODT
+// per rank from the programmed write/read ODT maps, dfi_rddata_en with dfi_rddata_cs_n on the
+// four phases that start trddata_en phases after each RD, and the
 // write-data mask: the phases (tphy_wrlat after the WR, 4 or 5 with write CRC) on which the
-// write path would send the data of a WR that the monitor blocked (i_wr_drop).
+// write path would send the data of a WR that the monitor blocked (i_wr_drop) or that lost its
+// phase to the row command. The scheduler never puts its two commands on one phase (asserted on
+// its commands by ard_sched and ard_timing); the monitor's injection can (with checking only,
+// the column command is flagged and passes): the row command then takes the phase, and the
+// column command is dropped whole (no read data enable, no ODT, its write data masked).
 // Latency: a command in i_row_cmd / i_col_cmd in cycle c is on the DFI in cycle c+1; every
 // output is registered.
 // Handshakes: none (the DFI command interface has no backpressure).
@@ -31,7 +35,8 @@ module ard_dfi_cmd
   input  col_cmd_t                                 i_col_cmd,
   // verilator lint_on UNUSEDSIGNAL
   input  logic     [      DFI_PHASES-1:0]          i_par_inv,  // invert the CA parity
-  // A WR of the scheduler that the monitor blocked, on its phase
+  // A WR of the scheduler that the monitor blocked, on its phase (the scheduler's phase, on
+  // which the write path sends its data)
   input  logic                                     i_wr_drop,
   input  logic     [         PHASE_W-1:0]          i_wr_drop_phase,
   // Levels from the power manager and the initialization sequencer
@@ -150,12 +155,19 @@ module ard_dfi_cmd
   end
 
   ca_t  col_ca;
+  logic col_lost;  // the column command is on the row command's phase: the row command wins
   logic col_rd;
   logic col_wr;
+  logic wr_mask;   // the write data of the scheduler's WR stay off the DFI
 
   always_comb begin
-    col_rd               = i_col_cmd.valid && is_rd_cmd(i_col_cmd.cmd);
-    col_wr               = i_col_cmd.valid && is_wr_cmd(i_col_cmd.cmd);
+    col_lost = i_row_cmd.valid && i_col_cmd.valid && (i_row_cmd.phase == i_col_cmd.phase);
+    col_rd   = i_col_cmd.valid && !col_lost && is_rd_cmd(i_col_cmd.cmd);
+    col_wr   = i_col_cmd.valid && !col_lost && is_wr_cmd(i_col_cmd.cmd);
+    wr_mask  = i_wr_drop || (col_lost && is_wr_cmd(i_col_cmd.cmd));
+  end
+
+  always_comb begin
     col_ca               = CA_DESELECT;
     col_ca.bg            = i_col_cmd.addr.bg;
     col_ca.ba            = i_col_cmd.addr.ba;
@@ -350,7 +362,8 @@ module ard_dfi_cmd
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Write-data mask of a blocked WR: its data phases, tphy_wrlat phases after its phase
+  // Write-data mask of a blocked or dropped WR: its data phases, tphy_wrlat phases after the
+  // scheduler's phase of it
   // ---------------------------------------------------------------------------------------------
   logic [DLY_W-1:0]              wrm_dly;
   logic [LEN_W-1:0]              wrm_len;
@@ -369,7 +382,7 @@ module ard_dfi_cmd
   ) u_wrm (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_start(i_wr_drop),
+    .i_start(wr_mask),
     .i_phase(i_wr_drop_phase),
     .i_mask (1'b1),
     .i_len  (wrm_len),
@@ -451,10 +464,6 @@ module ard_dfi_cmd
   assign o_wrdata_mask = wrm_r;
 
 `ifndef SYNTHESIS
-  // The two slots of one cycle are on different phases.
-  a_slots_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_row_cmd.valid && i_col_cmd.valid) |-> (i_row_cmd.phase != i_col_cmd.phase));
   // At most one rank selected on any phase (one-hot or none).
   for (genvar q = 0; q < DFI_PHASES; q++) begin : g_cs_onehot
     a_cs_onehot0 :

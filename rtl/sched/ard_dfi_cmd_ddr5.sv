@@ -13,7 +13,8 @@
 // Latency: a command in the inputs in cycle c is on the DFI in cycle c+1; the second CA word
 // of a command that starts on phase 3 is on phase 0 of cycle c+2. Every output is a register.
 // Handshakes: none (the DFI has no backpressure). The scheduler keeps the phases of the two
-// slots apart and leaves phase 0 free while o_ph0_busy is high (checked by assertions).
+// slots apart and leaves phase 0 free while o_ph0_busy is high (asserted on its commands, in
+// ard_sched and ard_channel).
 module ard_dfi_cmd_ddr5
   import ard_ddr5_cmd_pkg::*;
 #(
@@ -215,12 +216,11 @@ module ard_dfi_cmd_ddr5
   a_col_rank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_col_cmd.valid |-> (int'(i_col_cmd.rank) < NUM_RANKS));
+  // No check that the slots and the held word use different phases: the scheduler keeps them
+  // apart (checked on its commands, before the monitor's injection, by ard_sched and
+  // ard_channel), but the injection may move a command onto a taken phase, which the monitor
+  // flags and, with checking only, lets through (the phase multiplexer's order then decides).
   for (genvar q = 0; q < D5_PHASES; q++) begin : g_phase
-    // No two CA words on one phase: the two slots, both cycles, and the held word.
-    a_one_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {row_first[q], row_second[q], col_first[q], col_second[q], held[q]}
-    ));
     // At most one rank selected on any phase.
     a_cs_onehot0 :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(~o_dfi_cs_n[q]));

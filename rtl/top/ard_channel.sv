@@ -1315,11 +1315,12 @@ module ard_channel
                                         (seq_mnt_cmd.rank != '1) &&
                                         ((NR > 1) || (seq_mnt_cmd.rank == '0))));
   end
-  // DDR5: while phase 0 is taken by a held second CA word, no command of either slot reaches
-  // the DFI command stage on phase 0 (the scheduler leaves it free: its phase-0 input).
+  // DDR5: while phase 0 is taken by a held second CA word, the scheduler sends no command on
+  // phase 0 (its phase-0 input). The monitor's injection may move a command there; the monitor
+  // flags it, so the check is on the scheduler's commands, before the injection.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ph0_busy |-> !(cim_row_cmd.valid && (cim_row_cmd.phase == '0)) &&
-                                !(cim_col_cmd.valid && (cim_col_cmd.phase == '0)));
+                   ph0_busy |-> !(row_cmd.valid && (row_cmd.phase == '0)) &&
+                                !(col_cmd.valid && (col_cmd.phase == '0)));
 `endif
 
 endmodule
