@@ -116,6 +116,20 @@ Weaknesses found by reasoning
   the DRAM ignored after a CA parity error and the recovery re-issued is counted twice, and a
   later self-refresh exit can ask for extra REFs that the DRAM does not need (an ACT after it
   would be flagged). Not tested.
+* Alert recovery, blocked PDE or SRE with the DFI low-power handshake or the DRAM clock disable
+  on (``REF_CTRL`` ``lp_pd_en``, ``lp_sr_en``, ``sr_clk_dis``): the refresh manager takes the
+  rank as entered at once and may raise the low-power request or stop the DRAM clock before the
+  recovery re-issues the entry, which then goes out under the handshake or without a clock. Not
+  tested (``doc/units/cim.rst``, "Recovery").
+* Alert recovery: a blocked PDE, PDX, SRE or SRX that the monitor's own state forbids when the
+  replay reaches it (a repeated entry, an SRE with a bank open or a REF owed, MPR mode, a rank
+  not populated) is not re-issued, so the scheduler's and the refresh manager's power state of
+  the rank stays apart from the DRAM's until their next entry or exit of it; the block itself is
+  flagged (``cim_viol``). The re-issued power commands are counted by no register
+  (``REPLAY_MNT_COUNT`` counts the re-issues through ``MNT_RECOVERY``).
+* Alert recovery: a PDE, PDX, SRE or SRX that reached the bus inside a CA parity alert window is
+  not replayed (the history keeps the blocked ones only); an SRE that the DRAM ignored there
+  would leave it out of self-refresh. Not tested.
 * server-ddr5, checking only: a command that the monitor's early-phase injection moved onto a
   taken CA phase passes the monitor, and the DDR5 command stage's phase multiplexer drops or
   splits one of the words; a read that lost its words still raises the read data enable of

@@ -317,8 +317,9 @@ model's own observations):
   the command monitor's MPR mode, blocking on, idle controller, periodic ZQ off: the monitor's
   injection (monitor rule, command code) turns the MPR read's exit MRS into an ACT of the rank
   in MPR mode, which must be blocked under RULE_MPR (CIM_VIOL_INFO: ACT, row slot, rank,
-  blocked), followed by one recovery, no ACT at the model and the model still in MPR mode; a
-  second MPR read returns its location and leaves MPR mode. Then the MPR read's RD turned into
+  blocked), followed by one recovery that re-issues the exit MRS (REPLAY_MNT_COUNT one up), no
+  ACT at the model and the model out of MPR mode; a second MPR read returns its location and
+  leaves MPR mode again. Then the MPR read's RD turned into
   a WR: blocked under RULE_MPR (column slot), MPR_DATA valid with the timeout flag, one
   recovery that re-pends no write (REPLAY_WR_COUNT unchanged), no WR and no MPR read at the
   model, MPR mode left. cim_viol in FAULT_SRC_STATUS after each case; then clean MPR reads of
@@ -528,6 +529,24 @@ Tests of the command/address error handling (``dv/tests``):
   + tWR in place of tRTP for writes, used when the read D is a multiple of 4), read from the
   timing registers, and the injection moves it D mod 4 phases earlier, to phase 0. The
   same-cycle dependent column command is checked directly in the monitor's unit testbench.
+* ``cim_replay_sched``: the recovery re-issues a blocked command as the scheduler made it.
+  Blocking on, periodic refresh and ZQ off, at server-rdimm ranks 0 and 1 populated. Cases
+  (``+CIM_CASE=ref``, ``mrs``, ``zqcs``, ``mpr`` runs one): the software REF, MRS (MR6) and
+  ZQCS of rank 0 with the rank changed by the injection (XOR 2, a rank not populated), and an
+  MPR read of rank 0 whose exit MRS becomes an ACT. Each must be flagged (RULE_RANK_EN, RULE_MPR)
+  and blocked, the recovery must end within 2,000 cycles with one re-issue (REPLAY_MNT_COUNT),
+  the device model must see exactly one such command, on rank 0 (MR6 holding the op code; for
+  the MPR read, the rank out of MPR mode), and traffic to rank 0 must follow with correct data,
+  no further violation or recovery, and only cim_viol in FAULT_SRC_STATUS.
+* ``cim_pwr_block``: a blocked power-down or self-refresh entry. Blocking on, every rank
+  populated, the device model's refresh-debt and ZQ-after-exit checks on. Cases (``+CIM_CASE=
+  pde``, ``sre``): the first PDE on REF_PD_IDLE = 40 without traffic becomes a PDX, the first
+  SRE on REF_PWR_CTRL.sr_req an SRX (the request held for two refresh intervals); the exit must
+  be flagged (RULE_PD_STATE, RULE_SR_STATE) and blocked, the recovery must end within 4,000
+  cycles, the blocked rank must be in power-down or self-refresh for the refresh manager and the
+  device model, every rank's device-model power state must equal REF_STATUS after the recovery,
+  in self-refresh and after the traffic that follows (correct data, no further violation or
+  recovery, only cim_viol).
 * ``cim_phase_move``: the early-phase injection with checking only. Reads of preloaded lines in
   rounds, open page policy (a dropped RDA would leave its bank open, which checking only does
   not recover); in each the n-th ACT (n from 6 to 29) is moved 1 (three rounds of four), 2 or 3
@@ -1214,7 +1233,8 @@ block                   properties                                    proved at,
                         simulation): two inserts of one cycle name
                         different entries
 ``ard_cim_hist``        a reference model of the history kept from    HIST_DEPTH 16, TS_W 16 (the
-                        the ports (records REF/MRS/ZQCS/ZQCL and      package's); pdr
+                        the ports (records REF/MRS/ZQCS/ZQCL, a       package's); pdr
+                        PDE/PDX/SRE/SRX kept off the bus and
                         WR/WRA unless frozen or cleared, two per
                         cycle in phase order, at ``o_oldest +
                         o_count``): ``o_count`` is the records less

@@ -43,7 +43,10 @@ port                        dir  meaning
                                  mode (see "MPR mode")
 ``o_row_cmd``, ``o_col_cmd`` out the final commands for ``ard_dfi_cmd``: the inputs after the
                                  injection, with ``valid`` cleared for a blocked command
-                                 (a deselect on its phase). Combinational, same cycle.
+                                 (a deselect on its phase); in a cycle without a command of
+                                 the scheduler the row command may be the recovery's own
+                                 re-issue of a blocked PDE, PDX, SRE or SRX ("Recovery").
+                                 Combinational, same cycle.
 ``o_par_inv``               out  per phase: invert the CA parity of that phase (injection)
 ``i_dfi_alert_n``           in   DFI ALERT_n, per phase, low active
 ``o_halt``                  out  to the scheduler's ``i_halt``: no queue commands (level)
@@ -86,8 +89,9 @@ module                  function
 ``ard_cim_ddr5_wrap``   DDR5: the DDR5 rules (``ard_cim_ddr5``, ``doc/units/cim_ddr5.rst``) on
                         the generic commands, the copy of the recovery's values ("DDR5")
 ``ard_cim_cnt``         one counter: nCK until its constraint is met, with the rule that set it
-``ard_cim_hist``        16-entry command history of the replay
-``ard_cim_rec``         ALERT_n pulse measurement and the recovery sequence
+``ard_cim_hist``        16-entry history of the scheduler's commands for the replay
+``ard_cim_rec``         ALERT_n pulse measurement, the recovery sequence, the scheduler's power
+                        state of each rank (from its row commands)
 ======================  =======================================================================
 
 Pipeline and latency
@@ -105,9 +109,12 @@ from its fields in parallel with the checks, and the block only selects the phas
 parity) at the end. The DFI sequencer's MPR read joins the column slot in front of the monitor
 through a 2:1 multiplexer in ``ard_channel`` whose select is formed from registered signals only
 (the sequencer's request and the scheduler's two valid bits), so the column checks start one
-multiplexer level later. The shadow state is written from the final commands, so a command of
-cycle *c* is seen by the checks from cycle *c* + 1 on, and the two commands of one cycle are
-checked against each other in phase order ("Pair rules").
+multiplexer level later. The row command passes one 2:1 multiplexer in front of the injection
+for the recovery's own re-issue of a blocked PDE, PDX, SRE or SRX ("Recovery"), selected from
+registered signals (the recovery's request, the scheduler's two valid bits, the sequencer's
+hold). The shadow state is written from the final commands, so a command of cycle *c* is seen
+by the checks from cycle *c* + 1 on, and the two commands of one cycle are checked against each
+other in phase order ("Pair rules").
 
 The pair rules would put the two checks in series: the column command sees the row command only
 if the row command passes, and the row command sees the column command only if that one passes.
@@ -381,19 +388,21 @@ reached the shadow state): during the sequencer's MPR read the PREA of its rank 
 read to end like every ``MNT_RECOVERY`` request, and then finds the rank out of MPR mode. Were
 the rank skipped there, the replay would take its snapshot of the history before the exit MRS
 and re-issue the entry MRS alone after it, leaving the DRAM in MPR mode (``seq_mpr_alert``
-found this). A rank left in MPR mode without an MPR read (its exit MRS blocked) is skipped. The
-history
-never records the sequencer's column command (``i_col_seq``), so a replay cannot re-pend a
-write-queue entry for it, also when an injection turns it into a WR; its MRS to MR3 are recorded
-and replayed like any MRS. A recovery that starts during an MPR read (an ALERT_n, or a block)
-waits with its PREA and replay until the read has ended (``MNT_RECOVERY`` is disabled while the
+found this). A rank left in MPR mode without an MPR read (its exit MRS blocked) is skipped, and
+the replay re-issues the blocked exit MRS, which takes the DRAM and the shadow state out of MPR
+mode. The history never records the sequencer's column command (``i_col_seq``), so a replay
+cannot re-pend a write-queue entry for it, also when an injection turns it into a WR; its MRS to
+MR3 are recorded and replayed like any MRS. A recovery that starts during an MPR read (an
+ALERT_n, or a block) waits with its PREA and replay until the read has ended (``MNT_RECOVERY``
+is disabled while the
 sequencer holds issue, ``doc/units/refresh.rst``, "Maintenance enables"): the read goes on, its
 RD may be ignored by a DRAM that is signalling a CA parity error, in which case MPR_DATA reports
 the missing data (timeout flag) and software repeats the read; the replay then re-issues the
 window's MRS to MR3 in their order (entry, then exit), which leaves the DRAM out of MPR mode.
-Tests: ``seq_mpr_cim`` (a block during an MPR read: the exit MRS turned into an ACT, and the RD
-turned into a WR) and ``seq_mpr_alert`` (a CA parity error on the entry MRS: the DRAM ignores
-the MRS and the RD, the read reports the missing data, the recovery replays both MRS).
+Tests: ``seq_mpr_cim`` and ``cim_replay_sched`` (a block during an MPR read: the exit MRS
+turned into an ACT and re-issued by the replay; in ``seq_mpr_cim`` also the RD turned into a WR)
+and ``seq_mpr_alert`` (a CA parity error on the entry MRS: the DRAM ignores the MRS and the RD,
+the read reports the missing data, the recovery replays both MRS).
 
 Run (``python3 dv/run_tests.py --build build --jobs 2 --only <test>``, this section's RTL):
 at automotive-x8 with the final RTL of this section, ``seq_mrs``, ``seq_mpr_cim``,
@@ -525,15 +534,19 @@ specification where the monitor blocks a row command in the same cycle that the 
 the column command that depends on it. Every block starts the recovery (below), which stops
 queue commands, precharges every rank (so the scheduler's bank state, which still holds the
 blocked ACT as open, agrees with the DRAM again), re-pends blocked writes and re-issues blocked
-REF/MRS/ZQ. A blocked read gets no ``dfi_rddata_valid``: the read return path retries a read
-line whose valid is missing (with its own limit of ``retry_max``, then SLVERR), so the read is
-neither lost nor answered with wrong data. The timing engine, the write path and the read return
-path follow the scheduler's commands, blocked ones included (the timing engine is therefore
-more conservative after a block, never less).
+REF/MRS/ZQ and PDE/PDX/SRE/SRX as the scheduler made them. A blocked read gets no
+``dfi_rddata_valid``: the read return path retries a read line whose valid is missing (with its
+own limit of ``retry_max``, then SLVERR), so the read is neither lost nor answered with wrong
+data. The timing engine, the write path, the read return path and the refresh manager follow
+the scheduler's commands, blocked ones included (the timing engine is therefore more
+conservative after a block, never less; its power state, and the refresh manager's, take a
+blocked PDE, PDX, SRE or SRX as issued until the recovery re-issues it).
 
 The write path sends the data of every WR of the scheduler; for a blocked WR, ``ard_dfi_cmd``
 builds a mask of its data phases (``tphy_wrlat`` after its phase, 4 or 5 phases) and ``ard_channel``
-clears ``dfi_wrdata_en`` on them, so no write data goes out without its WR.
+clears ``dfi_wrdata_en`` on them, so no write data goes out without its WR. CKE follows the
+final PDE, PDX, SRE and SRX alone (``ard_dfi_cmd``'s command state, held low by the
+initialization list): a blocked entry or exit does not reach the DRAM.
 
 Alert window
 ============
@@ -576,26 +589,48 @@ counted and classified), or a block. Sequence:
    scheduler's output at most two cycles after the halt) has left the DFI.
 3. Wait for ALERT_n high, with the timeout ``ALERT_TIMEOUT`` (cycles of ALERT_n low; beyond it the
    fault ``alert_tmo`` and the halt stays on until reset).
-4. PREA of every populated rank that is not in power-down or self-refresh (the monitor's own
-   rank state), through ``MNT_RECOVERY``, one after the other. After a CA parity alert the DRAM
-   has closed its banks itself; the PREA brings the scheduler's and the queues' bank state and
-   the monitor's shadow state to the same closed state.
-5. Replay, from the oldest history entry on (history frozen): a WR/WRA of the window, or a
-   blocked one, sends its write-queue entry back to pending (its data is still in the write
-   buffer, since the entry has not retired); a REF, MRS, ZQCS or ZQCL of the window, or a
-   blocked one, is re-issued through ``MNT_RECOVERY``, in the original order. The scheduler
+4. PREA of every populated rank that is in power-down or self-refresh neither in the monitor's
+   own rank state nor in the scheduler's, through ``MNT_RECOVERY``, one after the other. The
+   scheduler's state is kept by the recovery from the scheduler's row commands (before the
+   injection): the state in which the timing engine and the refresh manager hold the rank, and
+   in which the scheduler sends it only an exit. After a blocked PDE or SRE the two differ; such
+   a rank has every bank closed (the entry needs it). After a CA parity alert the DRAM has
+   closed its banks itself; the PREA brings the scheduler's and the queues' bank state and the
+   monitor's shadow state to the same closed state.
+5. Replay, from the oldest history entry on (history frozen), in the original order: a WR/WRA
+   of the window, or a blocked one, sends its write-queue entry back to pending (its data is
+   still in the write buffer, since the entry has not retired); a REF, MRS, ZQCS or ZQCL of the
+   window, or a blocked one, is re-issued through ``MNT_RECOVERY``; a blocked PDE, PDX, SRE or
+   SRX is re-issued by the recovery itself on the monitor's row input (the scheduler and the
+   refresh manager took the blocked command as issued, so their timing refuses it again) when
+   the scheduler's state of the rank is the one that the command enters and the monitor's state
+   allows the command (PDE from active, SRE from active with every bank closed and no REF owed
+   since an SRX, PDX from power-down, SRX from self-refresh; not in MPR mode, the rank
+   populated), and is passed over otherwise (the scheduler's state moved on, or the command
+   would stay illegal). The re-issue waits until the monitor's timing of such a command for the
+   rank has passed (tRFC, tMOD, tZQ, tRP, power-down entry after a burst, tCKE, tXP, tXS,
+   tXSDLL), goes out in a cycle in which the scheduler has no command in either slot and the
+   DFI sequencer does not hold the bus, in front of the injection and the checks, on phase 0,
+   and the replay then waits for the same timing again (the scheduler's timing counts from the
+   blocked command, which was earlier). An exit of the scheduler while the re-issue waits
+   (maintenance commands pass the halt) withdraws it once the condition no longer holds. The
+   scheduler
    issues fresh ACTs for the re-pended writes. Reads of the window are not replayed: a read that
    the DRAM ignored (or that the monitor blocked) returns no ``dfi_rddata_valid`` and is retried
-   by the read return path's missing-valid rule.
+   by the read return path's missing-valid rule. Every re-issue is the command as the scheduler
+   made it, not as the injection changed it ("Injection"). ``REPLAY_MNT_COUNT`` counts the
+   re-issues through ``MNT_RECOVERY``.
 6. Done: the history is cleared, the halt released, ``REPLAY_COUNT`` counts, and ``IRQ_ALERT``
    pulses for a recovery that an alert started.
 
-History: 16 entries of the commands a replay needs (WR, WRA, REF, MRS, ZQCS, ZQCL; reads, ACT and
-PRE are never replayed), with the cycle time stamp and a blocked flag. If the window is not
-covered, that is an entry inside the window was overwritten (more than 16 such commands in the
-window), such a command came while the history was frozen, a blocked entry was lost, or the
-window reaches further back than ``wr_retire_dly`` (a write of the window may already have
-retired), the fault ``replay_gap`` is raised (uncorrectable: the lost writes cannot be named)
+History: 16 entries of the commands a replay needs, as the scheduler made them (before the
+injection): WR, WRA, REF, MRS, ZQCS, ZQCL, and a PDE, PDX, SRE or SRX that the monitor blocked
+(one that reached the bus is not replayed after an alert); reads, ACT and PRE are never
+replayed. Each has the cycle time stamp and a blocked flag (whether the final command reached
+the bus). If the window is not covered, that is an entry inside the window was overwritten
+(more than 16 such commands in the window), such a command came while the history was frozen,
+a blocked entry was lost, or the window reaches further back than ``wr_retire_dly`` (a write of
+the window may already have retired), the fault ``replay_gap`` is raised (uncorrectable: the lost writes cannot be named)
 and ``REPLAY_GAP_COUNT`` counts; the replay goes on with what it has. It is never a silent loss.
 An alert that starts after the window was fixed (during PREA or replay), or a block during the
 replay, starts another recovery afterwards.
@@ -650,7 +685,11 @@ field, ``CIM_INJ_XOR`` the pattern. Kinds:
   ``CIM_INJ_SEL[15]``, moved ``CIM_INJ_XOR[1:0]`` phases earlier. Software proves that the monitor
   flags it (``CIM_STATUS``, ``CIM_VIOL_INFO``); a field change that keeps the command legal (for
   example a bank change to another idle bank with its timing met) is not a violation, and the
-  changed command reaches the DRAM.
+  changed command reaches the DRAM. The change models a fault between the scheduler and the
+  monitor: the history keeps the command as the scheduler made it, so that a recovery after a
+  block re-issues the scheduler's command. A column command moved onto the phase of the
+  cycle's row command is flagged (two commands on one phase); with checking only, it passes
+  the monitor and ``ard_dfi_cmd`` drops it (the row command takes the phase).
 * CA parity (3): the CA parity of the *n*-th command's phase is inverted, so the DRAM flags a
   parity error and the recovery runs.
 * timing-copy parity (8): parity bit ``CIM_INJ_XOR[5:0]`` of the copy is inverted once (words in
@@ -852,6 +891,13 @@ test plan are written from this page, independently of the design. The directed 
 ``cim_recovery`` (``dv/tests/ard_test_cim_recovery.svh``, CA parity on, PL = 0) plants one CA
 parity error through the monitor's injection and then, with blocking on, one ACT turned into an
 SRX, and checks the monitor's status, record and counters, the scoreboard and the device model.
+Three top-level tests check the recovery's re-issue and the early-phase injection (both DDR4
+configurations; test plan, "Command/address errors"): ``cim_replay_sched`` (a REF, MRS and
+ZQCS whose rank the injection changed to one not populated, and an MPR read's exit MRS turned
+into an ACT: the replay re-issues the scheduler's command), ``cim_pwr_block`` (a PDE turned into
+a PDX, an SRE into an SRX: the recovery ends and the device model's power state agrees with the
+refresh manager's) and ``cim_phase_move`` (ACTs moved earlier with checking only, onto the phase
+of a column command of their cycle: the column command is flagged and dropped whole).
 
 Run (``python3 dv/run_tests.py --build build --jobs 1 --only <test>``): ``cim_recovery`` on both
 configurations, and ``smoke``, ``gear_down``, ``rand_timing`` (seeds 1, 5), ``rank_mix`` (seeds

@@ -20,8 +20,8 @@ checking only the monitor flags the column command and lets it pass: the row com
 the phase and the column command is dropped whole (no read data enable, no ODT, its write data
 masked as for a blocked WR). Further inputs: ``i_par_inv`` (per phase, invert the CA parity: the
 monitor's diagnostic injection), ``i_wr_drop`` / ``i_wr_drop_phase`` (a WR of the scheduler that
-the monitor blocked, and the scheduler's phase of its column command), ``i_cke`` (per rank, from
-the power manager and the initialization sequencer),
+the monitor blocked, and the scheduler's phase of its column command), ``i_cke`` (per rank, a
+level that holds CKE low: the initialization sequencer's),
 ``i_reset_n``, and the registers ``i_dfi`` (ODT maps, ``trddata_en``, ``tphy_wrlat``,
 ``ca_parity_en``, ``wr_crc_en``) and ``i_tim`` (CL, CWL, preambles). Outputs: the DFI command
 signals per phase (see the block specification, "DFI conventions"), ``dfi_rddata_en`` /
@@ -74,7 +74,9 @@ CKE
 
 Per rank, a command state (reset high) goes low from the phase of a PDE or SRE and high from
 the phase of a PDX or SRX, across cycle boundaries; ``dfi_cke`` is that state AND ``i_cke``, so
-the initialization sequencer or the power manager can hold CKE low on its own.
+the initialization sequencer can hold CKE low on its own. ``ard_channel`` does not apply the
+refresh manager's level: CKE changes only with the final commands, so a PDE, PDX, SRE or SRX
+that the monitor blocked does not reach the DRAM (the monitor's recovery re-issues it).
 
 ODT
 ===

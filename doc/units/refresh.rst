@@ -53,7 +53,7 @@ Interfaces
      - maintenance requester MNT_REFRESH (valid, ``row_cmd_t``, urgent, ack)
    * - ``o_cke``
      - out
-     - per rank CKE level (``refresh_cke`` in ``ard_channel``)
+     - per rank CKE level (``refresh_cke`` in ``ard_channel``, not applied to the DFI: see "CKE")
    * - ``o_rfc``
      - out
      - tRFC of the programmed refresh mode, to the timing engine
@@ -279,9 +279,11 @@ until the write queue retires it (after its data left), a read until its data re
   so the distance on the bus is at least tXSDLL. Writes are held as well as reads: DDR4
   writes use the synchronous ODT, which needs the DLL (the standard lets only commands that
   do not need a locked DLL come between tXS and tXSDLL).
-* **CKE.** The DFI command stage moves CKE on the phase of PDE/SRE/PDX/SRX; ``o_cke`` holds it
-  low from the cycle after the entry until the exit is requested. ``ard_channel`` passes
-  ``cke = refresh_cke``; the initialization sequencer's CKE will be ANDed there.
+* **CKE.** The DFI command stage moves CKE on the phase of PDE/SRE/PDX/SRX; ``o_cke`` is low
+  from the cycle after the entry until the exit is requested (shown in REF_STATUS).
+  ``ard_channel`` does not apply it to the DFI: CKE follows the command monitor's final
+  commands and the initialization sequencer's level, so that a PDE or SRE that the monitor
+  blocked does not reach the DRAM (``doc/units/cim.rst``, "Recovery").
 
 Maintenance enables
 ===================
@@ -403,8 +405,8 @@ Interplay with other units
 * The ALERT_n recovery re-issues the REF and MRS commands of an alert window itself; this
   unit counted them when they were first acknowledged.
 * The initialization sequencer uses ``MNT_DFI_SEQ`` and drives CKE low during power-up (ANDed
-  with ``refresh_cke``); while it holds, the refresh manager's requests wait (maintenance
-  enables above).
+  with the DFI command stage's command state); while it holds, the refresh manager's requests
+  wait (maintenance enables above).
 * The command integrity monitor keeps its own copy of the timing registers; in 2x / 4x mode it
   needs tRFC2 / tRFC4 from REF_RFC as well.
 

@@ -1,9 +1,10 @@
 // ard_cim_hist_props: properties of the command history ard_cim_hist, bound into every instance.
 // Function: a reference model of the history as the monitor page (section "Recovery") and the
 // block's header specify it, kept from the ports: the commands a replay needs (REF, MRS, ZQCS,
-// ZQCL of the row slot, WR/WRA of the column slot) are recorded unless the history is frozen
-// or cleared, up to two per cycle in phase order, at the slot after the newest entry
-// (o_oldest + o_count, modulo 16), the oldest being overwritten when all 16 are held. The
+// ZQCL of the row slot, a PDE, PDX, SRE or SRX of the row slot kept off the bus, WR/WRA of the
+// column slot) are recorded unless the history is frozen or cleared, up to two per cycle in
+// phase order, at the slot after the newest entry (o_oldest + o_count, modulo 16), the oldest
+// being overwritten when all 16 are held. The
 // model holds per slot the valid bit, time stamp, blocked flag and slot kind, the number held
 // (records since reset or the last clear, at most 16) and the newest lost time stamp (an
 // overwritten entry, or a command not recorded while frozen or cleared). Properties: o_count
@@ -80,7 +81,10 @@ module ard_cim_hist_props
 
   always_comb begin
     row_rec  = i_row.valid && ((i_row.cmd == CMD_REF) || (i_row.cmd == CMD_MRS) ||
-                               (i_row.cmd == CMD_ZQCS) || (i_row.cmd == CMD_ZQCL));
+                               (i_row.cmd == CMD_ZQCS) || (i_row.cmd == CMD_ZQCL) ||
+                               (((i_row.cmd == CMD_PDE) || (i_row.cmd == CMD_PDX) ||
+                                 (i_row.cmd == CMD_SRE) || (i_row.cmd == CMD_SRX)) &&
+                                !i_row_on_bus));
     col_rec  = i_col.valid && is_wr_cmd(i_col.cmd);
     rec_on   = !i_freeze && !i_clear;
     n0       = (row_rec || col_rec) && rec_on;

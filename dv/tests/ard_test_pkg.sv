@@ -68,6 +68,8 @@ package ard_test_pkg;
   `include "ard_test_wr_crc_err.svh"
   `include "ard_test_alert_crc_retry.svh"
   `include "ard_test_cim_block_dep.svh"
+  `include "ard_test_cim_replay_sched.svh"
+  `include "ard_test_cim_pwr_block.svh"
   `include "ard_test_cim_phase_move.svh"
   `include "ard_elog_sb.svh"
   `include "ard_test_scrub_base.svh"
@@ -327,6 +329,14 @@ package ard_test_pkg;
       end
       "cim_block_dep": begin
         ard_test_cim_block_dep t = new(env, name, seed);
+        return t;
+      end
+      "cim_replay_sched": begin
+        ard_test_cim_replay_sched t = new(env, name, seed);
+        return t;
+      end
+      "cim_pwr_block": begin
+        ard_test_cim_pwr_block t = new(env, name, seed);
         return t;
       end
       "cim_phase_move": begin

@@ -5,8 +5,9 @@
 // exit) into an ACT of the same rank and bank. The rank is in MPR mode, so the ACT must be
 // flagged under the MPR rule and blocked (CIM_VIOL_INFO: ACT, row slot, rank, blocked), the
 // recovery must run (its PREA skips the rank in MPR mode) and the DRAM must see no ACT; the
-// device model then still holds the rank in MPR mode, and a second MPR read (entry, RD, exit)
-// must return MPR0..3 data and leave it.
+// recovery re-issues the exit MRS as the sequencer made it (REPLAY_MNT_COUNT one up), so the
+// device model must have left MPR mode, and a second MPR read (entry, RD, exit) must return
+// MPR0..3 data and leave it again.
 // MPR read turned into a WR: the injection turns the MPR read's RD into a WR. A WR in MPR mode
 // is flagged and blocked, the read returns no data (MPR_DATA: valid and timeout), the recovery
 // runs and re-pends no write-queue entry (the history does not take the sequencer's command),
@@ -26,6 +27,7 @@ class ard_test_seq_mpr_cim extends ard_test_seq_base;
   localparam bit [3:0] CODE_MRS = 4'd9;
   localparam bit [2:0] FIELD_CMD = 3'd5;  // CIM_INJ_SEL[14:12]: command code
   localparam bit [31:0] INJ_MON_RULE_ONCE = 32'h0000_0073;  // enable, once, kind 7
+  localparam bit [11:0] A_REPLAY_MNT_COUNT = 12'h918;
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
     super.new(env_h, test_name, test_seed);
@@ -110,11 +112,14 @@ class ard_test_seq_mpr_cim extends ard_test_seq_base;
 
   task act_in_mpr_mode(int unsigned r);
     bit [31:0] rc0;
+    bit [31:0] mc0;
+    bit [31:0] mc1;
     bit [31:0] v;
     int unsigned n_act0;
     int unsigned n_mpr0;
     wr_reg(A_CIM_STATUS, 32'hffff_ffff);
     rd_reg(A_REPLAY_COUNT, rc0);
+    rd_reg(A_REPLAY_MNT_COUNT, mc0);
     n_act0 = env.ddr.n_act;
     n_mpr0 = env.ddr.n_mpr_rd;
     // MRS 1: MR3 A2 = 1 (entry); MRS 2: MR3 A2 = 0 (exit), turned into an ACT (9 ^ 8 = 1).
@@ -129,9 +134,12 @@ class ard_test_seq_mpr_cim extends ard_test_seq_base;
       fail($sformatf("ACT in MPR mode: %0d ACT reached the DRAM", env.ddr.n_act - n_act0));
     if (env.ddr.n_mpr_rd != n_mpr0 + 1)
       fail($sformatf("ACT in MPR mode: %0d MPR reads, expected 1", env.ddr.n_mpr_rd - n_mpr0));
-    if (!env.ddr.mpr_mode[r])
-      fail("ACT in MPR mode: the DRAM left MPR mode although its exit MRS was blocked");
-    // A second MPR read leaves MPR mode (its entry MRS is legal in MPR mode).
+    rd_reg(A_REPLAY_MNT_COUNT, mc1);
+    if (mc1 != mc0 + 1)
+      fail($sformatf("ACT in MPR mode: %0d commands re-issued, expected the exit MRS", mc1 - mc0));
+    if (env.ddr.mpr_mode[r])
+      fail("ACT in MPR mode: the DRAM is still in MPR mode (the exit MRS was not re-issued)");
+    // A second MPR read enters and leaves MPR mode again.
     expect_mpr_data(r, 2, "after the blocked exit");
     if (env.ddr.mpr_mode[r]) fail("after the blocked exit: rank still in MPR mode");
     expect_src(32'd1 << SRC_CIM_VIOL, "ACT in MPR mode");

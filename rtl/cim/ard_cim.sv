@@ -3,11 +3,14 @@
 // bank and rank state and its own timing counters (fed only from the commands it lets pass and
 // from its parity-protected copy of the timing registers), flags each violation and, with
 // blocking on, turns the command into a deselect; recovers from ALERT_n and from blocks (halt,
-// wait, PREA of every rank, re-pend the writes and re-issue REF/MRS/ZQ of the alert window from
-// a 16-entry command history); owns the CIM and alert registers; injects diagnostic faults.
+// wait, PREA of every rank, re-pend the writes and re-issue REF/MRS/ZQ of the alert window and
+// the blocked commands from a 16-entry history of the scheduler's commands); owns the CIM and
+// alert registers; injects diagnostic faults.
 // The rules are the protocol's (ard_cim_rules: DDR4, or DDR5 on the generic commands).
 // Latency: i_row_cmd / i_col_cmd to o_row_cmd / o_col_cmd and o_par_inv is combinational (a
-// compare and a multiplexer in front of ard_dfi_cmd's output register); the shadow state of a
+// compare and a multiplexer in front of ard_dfi_cmd's output register; the row command passes
+// one more multiplexer, the recovery's own re-issue of a blocked power-down or self-refresh
+// entry or exit, in a cycle in which the scheduler sends no command); the shadow state of a
 // command is visible to the checks of the next cycle. Register writes take effect in the cycle
 // after the write pulse; o_reg_rdata is combinational from i_ureg_addr.
 // Handshakes: MNT_RECOVERY request valid/ack (o_mnt_valid and o_mnt_cmd held until i_mnt_ack,
@@ -128,8 +131,22 @@ module ard_cim
   assign inj_restart = inj_wr_r;
 
   // ---------------------------------------------------------------------------------------------
-  // Injection, then the protocol's rules, shadow state and timing copy
+  // The recovery's own row command, then the injection, then the protocol's rules, shadow state
+  // and timing copy
   // ---------------------------------------------------------------------------------------------
+  // A PDE, PDX, SRE or SRX that the monitor blocked has been taken as issued by the scheduler and
+  // the refresh manager, whose timing would refuse it again; the recovery re-issues it here, in
+  // front of the checks, in a cycle in which the scheduler has no command in either slot (during
+  // the replay only MNT_RECOVERY may issue) and the DFI sequencer does not hold the bus. The
+  // select is formed from registered signals (the scheduler's and the recovery's outputs, the
+  // sequencer's hold), so that the checks see one multiplexer more on the row command.
+  row_cmd_t             rec_row;
+  logic                 rec_row_take;
+  row_cmd_t             in_row;
+
+  assign rec_row_take = rec_row.valid && !i_row_cmd.valid && !i_col_cmd.valid && !i_seq_hold;
+  assign in_row       = rec_row_take ? rec_row : i_row_cmd;
+
   row_cmd_t             inj_row;
   col_cmd_t             inj_col;
   logic                 inj_done;
@@ -148,6 +165,8 @@ module ard_cim
   logic [MAX_RANKS-1:0] cp_rank_en;
   logic [7:0]           cp_prea_wait;
   logic [NR-1:0]        rank_idle_pwr;
+  logic [NR-1:0][3:0]   rank_pwr_ok;
+  logic [NR-1:0]        rank_pwr_busy;
   row_cmd_t             fin_row;
   col_cmd_t             fin_col;
   logic                 col_on_bus;
@@ -161,7 +180,7 @@ module ard_cim
     .i_sel       (reg_data_t'(inj_sel_r)),
     .i_xor       (reg_data_t'(inj_xor_r)),
     .i_restart   (inj_restart),
-    .i_row       (i_row_cmd),
+    .i_row       (in_row),
     .i_col       (i_col_cmd),
     .o_row       (inj_row),
     .o_col       (inj_col),
@@ -205,7 +224,9 @@ module ard_cim
     .o_retire_dly   (cp_retire_dly),
     .o_rank_en      (cp_rank_en),
     .o_rank_idle_pwr(rank_idle_pwr),
-    .o_prea_wait    (cp_prea_wait)
+    .o_prea_wait    (cp_prea_wait),
+    .o_rank_pwr_ok  (rank_pwr_ok),
+    .o_rank_pwr_busy(rank_pwr_busy)
   );
 
   assign o_row_cmd = fin_row;
@@ -256,20 +277,23 @@ module ard_cim
     end
   end
 
+  // The history records the commands as the scheduler made them, before the injection (with
+  // whether the final command reached the bus): a replay re-issues what the scheduler issued and
+  // holds as done, not a command that the injection changed (to a rank that is not populated,
+  // or to a kind that the history does not keep).
   // The DFI sequencer's MPR read is no data-path command: the history never records it, so a
-  // replay cannot re-pend a write-queue entry for it (also when an injection turned it into a
-  // WR).
+  // replay cannot re-pend a write-queue entry for it.
   // At DDR5 a row command with no DDR5 form (ZQCS, ZQCL and the other DDR4-only kinds) never
   // reaches the DRAM and is never recorded: a replay would only send it again.
   col_cmd_t hist_col;
   row_cmd_t hist_row;
 
   always_comb begin
-    hist_col       = inj_col;
-    hist_col.valid = inj_col.valid && !i_col_seq;
-    hist_row       = inj_row;
+    hist_col       = i_col_cmd;
+    hist_col.valid = i_col_cmd.valid && !i_col_seq;
+    hist_row       = in_row;
     if (CFG.PROTO == PROTO_DDR5) begin
-      hist_row.valid = inj_row.valid && d5_row_of(inj_row).valid;
+      hist_row.valid = in_row.valid && d5_row_of(in_row).valid;
     end
   end
 
@@ -313,6 +337,9 @@ module ard_cim
     .i_rank_en      (cp_rank_en),
     .i_rank_idle_pwr(rank_idle_pwr),
     .i_prea_wait    (cp_prea_wait),
+    .i_rank_pwr_ok  (rank_pwr_ok),
+    .i_rank_pwr_busy(rank_pwr_busy),
+    .i_sched_row    (i_row_cmd),
     .o_hist_idx     (h_idx),
     .i_ent          (h_ent),
     .i_oldest       (h_oldest),
@@ -330,6 +357,8 @@ module ard_cim
     .o_repend_valid (o_wq_repend_valid),
     .o_repend_idx   (repend_idx),
     .o_retire_hold  (o_wq_retire_hold),
+    .o_row          (rec_row),
+    .i_row_take     (rec_row_take),
     .o_alert_start  (rec_alert_start),
     .o_ca_alert     (rec_ca),
     .o_crc_alert    (rec_crc),

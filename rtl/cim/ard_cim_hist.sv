@@ -1,7 +1,8 @@
 // ard_cim_hist: the 16-entry command history of the alert recovery.
-// Function: records every command that a replay may need, as the scheduler issued it (after
-// injection): WR/WRA of the column slot (write-queue entry) and REF, MRS, ZQCS, ZQCL of the row
-// slot, with the cycle time stamp and whether the monitor kept it off the bus. Up to two
+// Function: records every command that a replay may need, as the scheduler issued it (before
+// the monitor's injection): WR/WRA of the column slot (write-queue entry), REF, MRS, ZQCS, ZQCL
+// of the row slot, and a PDE, PDX, SRE or SRX that the monitor kept off the bus, with the cycle
+// time stamp and whether the monitor kept it off the bus. Up to two
 // entries per cycle, in phase order, into a circular buffer; the oldest entry is overwritten
 // when the buffer is full. The time stamp of the newest entry that is lost (overwritten, or
 // not recorded while the history is frozen for a replay or cleared) is kept, so that the
@@ -60,9 +61,13 @@ module ard_cim_hist
   logic      n_first;
   logic      n_second;
 
+  // A PDE, PDX, SRE or SRX is recorded only when the monitor blocked it: the scheduler and the
+  // refresh manager have taken it as issued, and the replay re-issues it. One that reached the
+  // bus is not replayed after an alert.
   always_comb begin
     row_rec = i_row.valid && ((i_row.cmd == CMD_REF) || (i_row.cmd == CMD_MRS) ||
-                              (i_row.cmd == CMD_ZQCS) || (i_row.cmd == CMD_ZQCL));
+                              (i_row.cmd == CMD_ZQCS) || (i_row.cmd == CMD_ZQCL) ||
+                              (is_pwr_cmd(i_row.cmd) && !i_row_on_bus));
     col_rec = i_col.valid && is_wr_cmd(i_col.cmd);
     row_ent         = '0;
     row_ent.valid   = 1'b1;

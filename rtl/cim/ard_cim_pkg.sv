@@ -216,7 +216,13 @@ package ard_cim_pkg;
     endcase
   endfunction
 
-  // Command history entry: a command that a replay may need (WR, WRA, REF, MRS, ZQCS, ZQCL)
+  // Power-down and self-refresh entries and exits (CKE changes)
+  function automatic logic is_pwr_cmd(input cmd_e cmd);
+    return (cmd == CMD_PDE) || (cmd == CMD_PDX) || (cmd == CMD_SRE) || (cmd == CMD_SRX);
+  endfunction
+
+  // Command history entry: a command that a replay may need (WR, WRA, REF, MRS, ZQCS, ZQCL, and
+  // a blocked PDE, PDX, SRE or SRX)
   localparam int unsigned HIST_DEPTH = 16;
   localparam int unsigned HIST_IDX_W = 4;
   localparam int unsigned TS_W = 16;  // cycle time stamp
@@ -225,7 +231,7 @@ package ard_cim_pkg;
     logic               valid;
     logic               blocked;  // the monitor turned it into a deselect
     logic [TS_W-1:0]    ts;       // cycle in which it was in the scheduler's output
-    logic               col;      // 1: WR/WRA (qidx), 0: REF/MRS/ZQ (row command fields)
+    logic               col;      // 1: WR/WRA (qidx), 0: a row command (its fields)
     logic [5:0]         qidx;     // write-queue entry
     row_cmd_t           row;      // row command (phase ignored on replay)
   } hist_ent_t;

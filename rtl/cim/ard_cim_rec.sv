@@ -2,20 +2,20 @@
 // Function: measures every ALERT_n pulse (a pulse of at least i_pw_min cycles is a CA parity
 // alert, a shorter one a write-CRC alert; a pulse longer than i_timeout is fatal) and runs the
 // recovery on an alert or a monitor block: halt the scheduler's queue commands, let the write
-// data in flight leave (DRAIN), wait for ALERT_n to rise (WAIT), PREA every populated rank
-// that is not in power-down or self-refresh through MNT_RECOVERY (PREA, then i_prea_wait
-// cycles), then walk the command history from its oldest entry (REPLAY, history frozen): a
-// write of the alert window or a blocked write goes back to pending in the write queue, a
-// REF/MRS/ZQ of the window or a blocked one is re-issued through MNT_RECOVERY, in the original
-// order; then the history is cleared and the halt released (DONE). The alert window is
-// [alert start - i_par_win or i_crc_win by the pulse class, replay]. A window that the history
-// does not cover, or that reaches further back than the write retire delay, is a replay gap.
-// More than i_limit recoveries without i_quiet quiet cycles between them, and an ALERT_n
-// timeout, are fatal: the halt then stays on until reset.
-// Latency: a trigger in cycle c raises o_halt in c (from registered inputs); the walk takes one
-// cycle per history entry plus the maintenance handshakes.
-// Handshakes: MNT_RECOVERY valid/ack (valid and command held until the ack, low in the cycle
-// after it); o_repend_valid is a pulse.
+// data in flight leave (DRAIN), wait for ALERT_n to rise (WAIT), PREA through MNT_RECOVERY every
+// populated rank that neither the monitor nor the scheduler (kept here from its row commands)
+// holds in power-down or self-refresh (PREA, then i_prea_wait cycles), then walk the history
+// from its oldest entry (REPLAY, frozen), in order: a write of the alert window or a blocked one
+// goes back to pending, a REF/MRS/ZQ of the window or a blocked one is re-issued through
+// MNT_RECOVERY, a blocked PDE/PDX/SRE/SRX that both views allow on the monitor's own row input
+// (o_row); then the history is cleared and the halt released (DONE). The alert window is
+// [alert start - i_par_win or i_crc_win by the pulse class, replay]; one that the history does
+// not cover, or that reaches further back than the write retire delay, is a gap. More than i_limit
+// recoveries without i_quiet quiet cycles between them, and an ALERT_n timeout, are fatal.
+// Latency: a trigger in cycle c raises o_halt in c (from registered inputs); one cycle per
+// history entry plus the handshakes; after an own re-issue, until its rank's power timing ends.
+// Handshakes: MNT_RECOVERY valid/ack and o_row/i_row_take (valid and command held until taken,
+// low in the cycle after); o_repend_valid is a pulse.
 module ard_cim_rec
   import ard_pkg::*;
   import ard_cim_pkg::*;
@@ -41,6 +41,14 @@ module ard_cim_rec
   input  logic [MAX_RANKS-1:0]    i_rank_en,
   input  logic [CFG.NUM_RANKS-1:0] i_rank_idle_pwr, // not in power-down or self-refresh
   input  logic [7:0]              i_prea_wait,   // cycles from the last PREA to the replay
+  // The monitor's rank state: PDE, PDX, SRE, SRX allowed (by cmd[1:0]), and their timing or
+  // that of the commands after an exit still running
+  input  logic [CFG.NUM_RANKS-1:0][3:0] i_rank_pwr_ok,
+  input  logic [CFG.NUM_RANKS-1:0] i_rank_pwr_busy,
+  // verilator lint_off UNUSEDSIGNAL
+  // (the scheduler's row command of this cycle, before the injection: its rank and code)
+  input  row_cmd_t                i_sched_row,
+  // verilator lint_on UNUSEDSIGNAL
   // History
   output logic [HIST_IDX_W-1:0]   o_hist_idx,
   input  hist_ent_t               i_ent,
@@ -60,6 +68,9 @@ module ard_cim_rec
   output logic                    o_repend_valid,
   output logic [5:0]              o_repend_idx,
   output logic                    o_retire_hold,
+  // Re-issue of a blocked PDE, PDX, SRE or SRX on the monitor's row input
+  output row_cmd_t                o_row,
+  input  logic                    i_row_take,
   // Events (pulses) and state
   output logic                    o_alert_start,
   output logic                    o_ca_alert,
@@ -153,6 +164,11 @@ module ard_cim_rec
   logic [7:0]            prea_wait_r;    // cycles left until the replay may start
   logic                  mnt_valid_r;
   row_cmd_t              mnt_cmd_r;
+  logic                  mnt_own_r;      // the request is a re-issue on the monitor's row input
+  logic                  mnt_done;       // the request is taken (ack, or i_row_take)
+  logic                  pwr_wait_r;     // after an own re-issue: its rank's power timing runs
+  logic [NR-1:0]         sched_pd_r;     // the scheduler's view: power-down
+  logic [NR-1:0]         sched_sr_r;     // ... self-refresh
   logic [HIST_IDX_W:0]   walk_r;         // history entries walked
   logic [HIST_IDX_W:0]   walk_n_r;       // entries to walk (snapshot)
   logic [HIST_IDX_W-1:0] walk_base_r;    // oldest entry (snapshot)
@@ -165,6 +181,9 @@ module ard_cim_rec
   logic [7:0]            win_len;
   logic                  gap_now;
   logic                  ent_need;
+  logic                  ent_own;        // the entry is re-issued on the monitor's row input
+  logic                  own_ok;         // ... and the two views allow it
+  logic                  own_busy_ent;   // ... its rank's timing still runs
   logic                  prea_skip;
   logic [7:0]            drain_len;
 
@@ -190,10 +209,38 @@ module ard_cim_rec
                  (alert_mode_r && (12'(win_len) > i_retire_dly));
     ent_need   = i_ent.valid &&
                  (i_ent.blocked || (alert_mode_r && ts_after(i_ent.ts, win_start)));
+    ent_own    = !i_ent.col && is_pwr_cmd(i_ent.row.cmd);
     prea_skip  = 1'b0;
     for (int r = 0; r < NR; r++) begin
       if (prea_rank_r == (RANK_W + 1)'(r)) begin
-        prea_skip = !(i_rank_en[r] && i_rank_idle_pwr[r]);
+        prea_skip = !(i_rank_en[r] && i_rank_idle_pwr[r] && !sched_pd_r[r] && !sched_sr_r[r]);
+      end
+    end
+  end
+
+  // A blocked PDE, PDX, SRE or SRX is re-issued when the scheduler's view of its rank is the
+  // state that the command enters and the monitor's state allows the command (it does not when
+  // the scheduler's view moved on, or for a command that stays illegal: a repeated entry, an
+  // SRE with a bank open or a REF owed, a command in MPR mode); otherwise the entry is passed
+  // over. The re-issue waits until the rank's power-state timing has passed (a re-issue that
+  // the monitor blocked again would be lost, the history being frozen). The entry stays the
+  // walk's current one while its request is held, so the condition is that of the request: a
+  // power-down or self-refresh exit of the scheduler in the meantime (maintenance passes the
+  // halt) can withdraw it.
+  always_comb begin
+    logic [RANK_W-1:0] er;
+    logic              tgt_pd;
+    logic              tgt_sr;
+    er           = gb_rank(CFG, {i_ent.row.rank, i_ent.row.bg, i_ent.row.ba});
+    tgt_pd       = (i_ent.row.cmd == CMD_PDE);
+    tgt_sr       = (i_ent.row.cmd == CMD_SRE);
+    own_ok       = 1'b0;
+    own_busy_ent = 1'b0;
+    for (int r = 0; r < NR; r++) begin
+      if (er == RANK_W'(r)) begin
+        own_ok       = i_rank_en[r] && (sched_pd_r[r] == tgt_pd) && (sched_sr_r[r] == tgt_sr) &&
+                       i_rank_pwr_ok[r][i_ent.row.cmd[1:0]];
+        own_busy_ent = i_rank_pwr_busy[r];
       end
     end
   end
@@ -226,7 +273,7 @@ module ard_cim_rec
         end
       end
       REC_REPLAY: begin
-        if ((walk_r >= walk_n_r) && !mnt_valid_r) begin
+        if ((walk_r >= walk_n_r) && !mnt_valid_r && !pwr_wait_r) begin
           state_nxt = REC_DONE;
         end
       end
@@ -312,7 +359,7 @@ module ard_cim_rec
       end
       if (state_r != REC_PREA) begin
         prea_rank_r <= '0;
-      end else if (prea_skip || (mnt_valid_r && i_mnt_ack)) begin
+      end else if (prea_skip || mnt_done) begin
         prea_rank_r <= prea_rank_r + (RANK_W + 1)'(1);
       end
       // The replay's first command waits i_prea_wait cycles after the cycle in which the last
@@ -320,7 +367,7 @@ module ard_cim_rec
       // refresh or a mode-register write (0: the scheduler's timing alone).
       if (state_r != REC_PREA) begin
         prea_wait_r <= '0;
-      end else if (mnt_valid_r && i_mnt_ack) begin
+      end else if (mnt_done) begin
         prea_wait_r <= i_prea_wait;
       end else if (prea_wait_r != '0) begin
         prea_wait_r <= prea_wait_r - 8'd1;
@@ -329,12 +376,13 @@ module ard_cim_rec
         walk_r      <= '0;
         walk_n_r    <= i_count;
         walk_base_r <= i_oldest;
-      end else if ((state_r == REC_REPLAY) && (walk_r < walk_n_r) && !mnt_valid_r) begin
-        // One entry per cycle; a re-issue holds the walk until its ack.
-        if (!(ent_need && !i_ent.col)) begin
+      end else if ((state_r == REC_REPLAY) && (walk_r < walk_n_r) && !mnt_valid_r &&
+                   !pwr_wait_r) begin
+        // One entry per cycle; a re-issue holds the walk until it is taken.
+        if (!(ent_need && !i_ent.col) || (ent_own && !own_ok)) begin
           walk_r <= walk_r + (HIST_IDX_W + 1)'(1);
         end
-      end else if ((state_r == REC_REPLAY) && mnt_valid_r && i_mnt_ack) begin
+      end else if ((state_r == REC_REPLAY) && mnt_done) begin
         walk_r <= walk_r + (HIST_IDX_W + 1)'(1);
       end
     end
@@ -342,41 +390,102 @@ module ard_cim_rec
 
   assign o_hist_idx = walk_base_r + walk_r[HIST_IDX_W-1:0];
 
-  // Maintenance request: PREA of a rank, or the re-issue of a history entry
+  // Maintenance request: PREA of a rank, or the re-issue of a history entry. A PDE, PDX, SRE or
+  // SRX is not sent to MNT_RECOVERY: the scheduler and the refresh manager took the blocked one
+  // as issued, so their timing refuses it again; it goes to the monitor's own row input, where
+  // ard_cim takes it in a cycle in which the scheduler sends nothing, and its checks see it.
+  assign mnt_done = mnt_valid_r && (mnt_own_r ? (i_row_take || !own_ok) : i_mnt_ack);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mnt_valid_r <= 1'b0;
+      mnt_own_r   <= 1'b0;
       mnt_cmd_r   <= '0;
     end else if (mnt_valid_r) begin
-      if (i_mnt_ack) begin
+      if (mnt_done) begin
         mnt_valid_r <= 1'b0;
       end
     end else if ((state_r == REC_PREA) && (prea_rank_r < (RANK_W + 1)'(NR)) && !prea_skip) begin
       // A rank command names bank 0 of its rank in the global bank index {rank, bg, ba}.
       mnt_valid_r                                    <= 1'b1;
+      mnt_own_r                                      <= 1'b0;
       mnt_cmd_r                                      <= '0;
       mnt_cmd_r.cmd                                  <= CMD_PREA;
       {mnt_cmd_r.rank, mnt_cmd_r.bg, mnt_cmd_r.ba} <= rank_gb(CFG, prea_rank_r[RANK_W-1:0]);
-    end else if ((state_r == REC_REPLAY) && (walk_r < walk_n_r) && ent_need && !i_ent.col) begin
+    end else if ((state_r == REC_REPLAY) && (walk_r < walk_n_r) && !pwr_wait_r && ent_need &&
+                 !i_ent.col && (!ent_own || (own_ok && !own_busy_ent))) begin
       mnt_valid_r <= 1'b1;
+      mnt_own_r   <= ent_own;
       mnt_cmd_r   <= i_ent.row;
+    end
+  end
+
+  // After an own re-issue the scheduler's timing counts from the blocked command, which came
+  // earlier: the walk and the halt wait until the monitor's tCKE, tXP, tXS and tXSDLL of the
+  // rank have passed (the shadow state takes the command at the edge after it is taken).
+  logic [RANK_W-1:0] own_rank;
+  logic [RANK_W-1:0] sched_rank;
+  logic              own_busy;
+
+  always_comb begin
+    own_rank   = gb_rank(CFG, {mnt_cmd_r.rank, mnt_cmd_r.bg, mnt_cmd_r.ba});
+    sched_rank = gb_rank(CFG, {i_sched_row.rank, i_sched_row.bg, i_sched_row.ba});
+    own_busy   = 1'b0;
+    for (int r = 0; r < NR; r++) begin
+      if (own_rank == RANK_W'(r)) begin
+        own_busy = i_rank_pwr_busy[r];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pwr_wait_r <= 1'b0;
+    end else if (mnt_valid_r && mnt_own_r && i_row_take) begin
+      pwr_wait_r <= 1'b1;
+    end else if (!own_busy) begin
+      pwr_wait_r <= 1'b0;
+    end
+  end
+
+  // The scheduler's power state of each rank, kept from its own row commands before the
+  // injection: the state in which its timing engine and the refresh manager hold the rank. The
+  // scheduler sends no PREA to a rank in power-down or self-refresh, whatever the monitor's view.
+  // At DDR5 these commands have no form and never reach the DRAM (the DDR5 channel issues none).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_pd_r <= '0;
+      sched_sr_r <= '0;
+    end else if (CFG.PROTO != PROTO_DDR5) begin
+      for (int r = 0; r < NR; r++) begin
+        if (i_sched_row.valid && is_pwr_cmd(i_sched_row.cmd) && (sched_rank == RANK_W'(r))) begin
+          sched_pd_r[r] <= (i_sched_row.cmd == CMD_PDE);
+          sched_sr_r[r] <= (i_sched_row.cmd == CMD_SRE);
+        end
+      end
     end
   end
 
   // mnt_cmd_r.valid is set with the request (the scheduler ignores the phase)
   always_comb begin
     o_mnt_cmd       = mnt_cmd_r;
-    o_mnt_cmd.valid = mnt_valid_r;
+    o_mnt_cmd.valid = mnt_valid_r && !mnt_own_r;
     o_mnt_cmd.phase = '0;
   end
 
-  assign o_mnt_valid = mnt_valid_r;
-  assign o_mnt_replay = mnt_valid_r && i_mnt_ack && (state_r == REC_REPLAY);
+  assign o_mnt_valid = mnt_valid_r && !mnt_own_r;
+  assign o_mnt_replay = mnt_valid_r && !mnt_own_r && i_mnt_ack && (state_r == REC_REPLAY);
+
+  always_comb begin
+    o_row       = mnt_cmd_r;
+    o_row.valid = mnt_valid_r && mnt_own_r && own_ok && !own_busy_ent;
+    o_row.phase = '0;
+  end
 
   // Write re-pend, one per cycle while walking
   always_comb begin
     o_repend_valid = (state_r == REC_REPLAY) && (walk_r < walk_n_r) && !mnt_valid_r &&
-                     ent_need && i_ent.col;
+                     !pwr_wait_r && ent_need && i_ent.col;
     o_repend_idx   = i_ent.qidx;
   end
 
@@ -425,7 +534,20 @@ module ard_cim_rec
   // Queue commands stay halted while a write is re-pended or a command is re-issued.
   a_halt_replay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_repend_valid || o_mnt_valid) |-> o_halt);
+                   (o_repend_valid || o_mnt_valid || o_row.valid) |-> o_halt);
+  // The own row command is a power-down or self-refresh entry or exit of the replay, unchanged
+  // until taken or withdrawn, and never taken when not requested.
+  a_row_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_row.valid |-> (is_pwr_cmd(
+      o_row.cmd
+  ) && (state_r == REC_REPLAY)));
+  a_row_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_row.valid && !i_row_take) |=> (!o_row.valid || $stable(
+      o_row
+  )));
+  a_row_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_take |-> o_row.valid);
 `endif
 
 endmodule

@@ -7,8 +7,10 @@
 // the verdicts of both slots, which commands were kept off the bus by the monitor, the cycle's
 // violation record in the register layout, the copy's parity status and the values that the
 // recovery reads: DFI write latency, write retire delay, populated ranks, the ranks a PREA may
-// be sent to, and the wait after the recovery's last PREA (DDR5 only: tRP; 0 at DDR4, where
-// the monitor's own tRP rule guards the replayed REF and MRS).
+// be sent to, the wait after the recovery's last PREA (DDR5 only: tRP; 0 at DDR4, where
+// the monitor's own tRP rule guards the replayed REF and MRS), and per rank (DDR4; DDR5 has no
+// power-down or self-refresh in this release) which of PDE, PDX, SRE, SRX its state allows and
+// whether a timing rule of those commands or of the commands after them still runs.
 // Latency: commands, verdicts and record are combinational; the shadow state of a command is
 // seen by the checks of the next cycle; copy writes take effect after two cycles.
 // Handshakes: none; o_par_new is a pulse.
@@ -60,7 +62,9 @@ module ard_cim_rules
   output logic [11:0]              o_retire_dly,
   output logic [MAX_RANKS-1:0]     o_rank_en,
   output logic [CFG.NUM_RANKS-1:0] o_rank_idle_pwr,
-  output logic [7:0]               o_prea_wait
+  output logic [7:0]               o_prea_wait,
+  output logic [CFG.NUM_RANKS-1:0][3:0] o_rank_pwr_ok,  // by cmd[1:0]: PDE, PDX, SRE, SRX
+  output logic [CFG.NUM_RANKS-1:0] o_rank_pwr_busy
 );
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
@@ -113,6 +117,8 @@ module ard_cim_rules
     assign o_row_blk       = i_row.valid && !o_row.valid && i_check_en;
     assign o_col_blk       = i_col.valid && !o_col.valid && i_check_en;
     assign o_rank_idle_pwr = '1;
+    assign o_rank_pwr_ok   = '0;
+    assign o_rank_pwr_busy = '0;
 
 `ifndef SYNTHESIS
     a_row_block_flagged :
@@ -224,6 +230,24 @@ module ard_cim_rules
     always_comb begin
       for (int r = 0; r < NR; r++) begin
         o_rank_idle_pwr[r] = !st_rank[r].pd && !st_rank[r].sr && !(st_rank[r].mpr && !seq_hold_any);
+      end
+    end
+
+    // Power-down and self-refresh entries and exits that the rank's state allows (the state
+    // rules of "Rules"; a PDE needs no bank closed), and whether a timing rule of those commands
+    // (tRFC, tMOD, tZQ, tRP before SRE, power-down entry after a burst, tCKE) or of the
+    // commands after an exit (tXP, tXS, tXSDLL) still runs on phase 0 of this cycle.
+    always_comb begin
+      for (int r = 0; r < NR; r++) begin
+        o_rank_pwr_ok[r][0] = !st_rank[r].pd && !st_rank[r].sr && !st_rank[r].mpr;
+        o_rank_pwr_ok[r][1] = st_rank[r].pd;
+        o_rank_pwr_ok[r][2] = !st_rank[r].pd && !st_rank[r].sr && !st_rank[r].mpr &&
+                              !st_rank[r].open_any && !st_rank[r].sre_ref;
+        o_rank_pwr_ok[r][3] = st_rank[r].sr;
+        o_rank_pwr_busy[r]  = st_rank[r].rfc[0] || st_rank[r].mod[0] || st_rank[r].zq[0] ||
+                              st_rank[r].idle[0] || st_rank[r].pden_rd[0] ||
+                              st_rank[r].pden_wr[0] || st_rank[r].cke[0] || st_rank[r].xp[0] ||
+                              st_rank[r].xs[0] || st_rank[r].xsdll[0];
       end
     end
 

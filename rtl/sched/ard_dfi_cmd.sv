@@ -39,7 +39,7 @@ module ard_dfi_cmd
   // which the write path sends its data)
   input  logic                                     i_wr_drop,
   input  logic     [         PHASE_W-1:0]          i_wr_drop_phase,
-  // Levels from the power manager and the initialization sequencer
+  // Level that holds CKE low (the initialization sequencer's power-up), and RESET_n
   input  logic     [   CFG.NUM_RANKS-1:0]          i_cke,
   input  logic                                     i_reset_n,
   // DFI command interface, per phase

@@ -664,8 +664,18 @@ module ard_channel
     .o_reg_rdata            (refresh_reg_rdata)
   );
 
-  // CKE: low while the initialization list holds it low, else the refresh manager's level.
-  assign cke = refresh_cke & seq_cke;
+  // CKE: low while the initialization list holds it low, else the level of the monitor's final
+  // PDE, PDX, SRE and SRX (the DFI command stage's command state). The refresh manager's level
+  // is not applied: it falls after its entry is acknowledged, so it would take the DRAM into
+  // power-down after an entry that the monitor blocked (and after a blocked SRE into power-down
+  // instead of self-refresh); the recovery re-issues a blocked entry or exit instead.
+  assign cke = seq_cke;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // (the refresh manager's CKE level, see above; it shows in REF_STATUS)
+  logic unused_refresh_cke;
+  assign unused_refresh_cke = ^refresh_cke;
+  // verilator lint_on UNUSEDSIGNAL
 
   // The timing engine takes tRFC of the programmed fine-granularity refresh mode (at DDR5 the
   // DDR5 engine and the scheduler read the DDR5 timing registers themselves).

@@ -6,7 +6,9 @@
 // (the monitor's report in CIM_VIOL_INFO, its interrupt pulses and its counters against the
 // reference's verdict; with blocking, a violating command must leave as a deselect, a column
 // command that depends on a blocked ACT, in the same cycle or later, likewise, and the recovery
-// requests are served as the scheduler would); CA parity injection on every command kind
+// requests are served as the scheduler would, and a blocked PDE, PDX, SRE or SRX must be
+// re-issued by the monitor itself exactly where the specification asks for it); CA parity
+// injection on every command kind
 // (o_par_inv on exactly the injected command's phase); a timing-copy parity error.
 // The generator (ard_cim_tb_gen) and the reference (ard_cim_tb_ref, built on the DDR4 device
 // model's checkers) are both independent of the monitor. o_done rises at the end; o_fail counts
@@ -143,6 +145,14 @@ module tb_cim_env #(
   bit            limit_run;        // the consecutive-recovery limit was checked
   int unsigned   n_mnt;
   int unsigned   n_repend;
+  // The scheduler's power state of each rank: every PDE, PDX, SRE and SRX that the testbench
+  // sends counts, blocked ones included (doc/units/cim.rst, "Recovery", step 4), and the
+  // blocked ones that a recovery may re-issue (step 5), oldest first.
+  bit            sch_pd[MAX_RANKS];
+  bit            sch_sr[MAX_RANKS];
+  ard_cim_tb_cmd pwr_pend[$];
+  int unsigned   n_own;            // power-down and self-refresh commands re-issued
+  int unsigned   n_own_skip;       // blocked ones that the specification does not re-issue
   int unsigned   n_checks;
   int unsigned   n_fail_print;
   bit            trace_en;
@@ -383,6 +393,13 @@ module tb_cim_env #(
         gen.done(ord[i]);
       end
       if (block_en && rules.size() != 0) n_blocked_exp++;
+      // The scheduler's view takes every power command it sends; a blocked one waits for the
+      // recovery.
+      if (ord[i] == row && !row.col_slot && is_pwr(row.cmd) && row.rank < MAX_RANKS) begin
+        sch_pd[row.rank] = row.cmd == CMD_PDE;
+        sch_sr[row.rank] = row.cmd == CMD_SRE;
+        if (block_en && rules.size() != 0) pwr_pend.push_back(row);
+      end
     end
     n_cmds += ord.size();
     // +CIM_TRACE prints every command with the reference's verdict (debugging aid).
@@ -409,7 +426,10 @@ module tb_cim_env #(
           check(row_out == row_in, $sformatf(
                 "legal %s changed or blocked (valid %0b)", row.sprint(), row_out.valid));
         end
-      end else check(!row_out.valid, "row command out of nothing");
+      end else if (row_out.valid) begin
+        check(col == null, "re-issue of the recovery beside a column command");
+        own_reissue();
+      end
       if (col != null) begin
         if (block_en && cviol) begin
           check(!col_out.valid, $sformatf(
@@ -460,6 +480,88 @@ module tb_cim_env #(
   end
 
   // -----------------------------------------------------------------------------------------
+  // Re-issue of blocked power-down and self-refresh commands (doc/units/cim.rst, "Recovery")
+  // -----------------------------------------------------------------------------------------
+  function automatic bit is_pwr(cmd_e c);
+    return c == CMD_PDE || c == CMD_PDX || c == CMD_SRE || c == CMD_SRX;
+  endfunction
+
+  // A blocked entry or exit is re-issued when the scheduler's view of the rank is the state the
+  // command enters and the DRAM's state (the generator's, which follows the bus) allows the
+  // command: PDE from active, SRE from active with every bank closed and a REF since the last
+  // SRX, PDX from power-down, SRX from self-refresh; the rank populated.
+  function automatic bit pwr_due(ard_cim_tb_cmd c);
+    int unsigned r;
+    bit          st;
+    r = c.rank;
+    if (!gen.usable(r)) return 1'b0;
+    if (sch_pd[r] != (c.cmd == CMD_PDE) || sch_sr[r] != (c.cmd == CMD_SRE)) return 1'b0;
+    case (c.cmd)
+      CMD_PDE: st = !gen.pd[r] && !gen.sr[r];
+      CMD_SRE: st = !gen.pd[r] && !gen.sr[r] && !gen.any_open(r) && gen.ref_since_srx[r];
+      CMD_PDX: st = gen.pd[r];
+      default: st = gen.sr[r];
+    endcase
+    return st;
+  endfunction
+
+  function automatic bit pwr_pending(int unsigned r);
+    foreach (pwr_pend[i]) if (pwr_pend[i].rank == r) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A row command of the monitor without one of the testbench: the recovery's re-issue. It must
+  // be the oldest pending blocked command that is due (the ones before it are passed over), on
+  // phase 0, legal for the generator and the reference; it then reaches the DRAM.
+  task automatic own_reissue();
+    ard_cim_tb_cmd exp;
+    ard_cim_tb_cmd m;
+    int unsigned   rules[$];
+    int unsigned   grules[$];
+    longint        gshort[$];
+    exp = null;
+    while (pwr_pend.size() > 0 && exp == null) begin
+      if (pwr_due(pwr_pend[0])) exp = pwr_pend[0];
+      else n_own_skip++;
+      void'(pwr_pend.pop_front());
+    end
+    if (exp == null) begin
+      fail($sformatf("row command %0d of rank %0d out of nothing", row_out.cmd, row_out.rank));
+      return;
+    end
+    check(
+        row_out.cmd == exp.cmd && row_out.rank == RANK_W'(exp.rank) && row_out.phase == '0 &&
+          row_out.bg == '0 && row_out.ba == '0,
+        $sformatf(
+        "re-issue %0d rank %0d phase %0d, expected %s",
+        row_out.cmd,
+        row_out.rank,
+        row_out.phase,
+        exp.sprint()
+        ));
+    m = new(1'b0, exp.cmd, exp.rank, 0, 0, 0);
+    m.cyc   = cyc;
+    m.phase = 0;
+    gen.judge(m, grules, gshort);
+    refm.check(m, rules, 1'b1);
+    check(rules.size() == 0, $sformatf(
+          "re-issued %s is %s for the reference", m.sprint(), rules_str(rules)));
+    gen.apply(m);
+    gen.done(m);
+    n_own++;
+  endtask
+
+  // The end of a recovery: no pending blocked command that is due was left out.
+  task automatic pwr_pend_end();
+    foreach (pwr_pend[i]) begin
+      check(!pwr_due(pwr_pend[i]), $sformatf(
+            "blocked %s not re-issued by the recovery", pwr_pend[i].sprint()));
+      n_own_skip++;
+    end
+    pwr_pend.delete();
+  endtask
+
+  // -----------------------------------------------------------------------------------------
   // Traffic, recovery and the violation report
   // -----------------------------------------------------------------------------------------
   // A recovery request of the monitor, served when legal (or after 2000 cycles regardless).
@@ -506,6 +608,9 @@ module tb_cim_env #(
       // Only power-down and self-refresh exits go on while the monitor holds issue.
       gen.legal_cycle(cyc, row, col, 1'b1, 1'b0);
       if (row != null && row.cmd != CMD_PDX && row.cmd != CMD_SRX) row = null;
+      // An exit to a rank whose blocked power command waits for the replay would change what
+      // the replay finds (it is the scheduler's, who sends none during a recovery).
+      if (row != null && pwr_pending(row.rank)) row = null;
       run_cycle(row, null);
       return;
     end
@@ -538,6 +643,7 @@ module tb_cim_env #(
             st
             ));
       limit_run = 1'b1;
+      pwr_pend.delete();
       return;
     end
     repeat (3) traffic_cycle(1'b0);
@@ -546,6 +652,7 @@ module tb_cim_env #(
       n++;
     end
     check(halt !== 1'b1, "recovery did not release issue in 6000 cycles");
+    pwr_pend_end();
   endtask
 
   // CIM_VIOL_INFO against the first violation the reference saw since the last clear.
@@ -1203,6 +1310,8 @@ module tb_cim_env #(
     foreach (n_par_inj[s]) $display("  CA parity injection on %s: %0d", s, n_par_inj[s]);
     $display("tb_cim %s: RDA inside a write recovery, PRE inside it after the auto-precharge: %0d",
              NAME, n_rda_case);
+    $display("tb_cim %s: blocked power-down and self-refresh commands re-issued %0d, not due %0d",
+             NAME, n_own, n_own_skip);
     $display("tb_cim %s: %0d checks, %0d failed, %0d not run", NAME, n_checks, o_fail, o_missing);
   endfunction
 
@@ -1226,6 +1335,11 @@ module tb_cim_env #(
       end
     end
     if (n_tcopy == 0) o_missing++;
+    // The re-issue of a blocked power-down or self-refresh command must have been met.
+    if (n_own == 0) begin
+      o_missing++;
+      $display("NOT RUN (%s): no blocked power-down or self-refresh command re-issued", NAME);
+    end
     // The directed RDA case must have put its PRE inside the write recovery at least once.
     if (n_rda_case == 0) begin
       o_missing++;
