@@ -614,12 +614,11 @@ counted and classified), or a block. Sequence:
    and the replay then waits for the same timing again (the scheduler's timing counts from the
    blocked command, which was earlier). An exit of the scheduler while the re-issue waits
    (maintenance commands pass the halt) withdraws it once the condition no longer holds. The
-   scheduler
-   issues fresh ACTs for the re-pended writes. Reads of the window are not replayed: a read that
-   the DRAM ignored (or that the monitor blocked) returns no ``dfi_rddata_valid`` and is retried
-   by the read return path's missing-valid rule. Every re-issue is the command as the scheduler
-   made it, not as the injection changed it ("Injection"). ``REPLAY_MNT_COUNT`` counts the
-   re-issues through ``MNT_RECOVERY``.
+   scheduler issues fresh ACTs for the re-pended writes. Reads of the window are not replayed:
+   a read that the DRAM ignored (or that the monitor blocked) returns no ``dfi_rddata_valid``
+   and is retried by the read return path's missing-valid rule. Every re-issue is the command
+   as the scheduler made it, not as the injection changed it ("Injection").
+   ``REPLAY_MNT_COUNT`` counts the re-issues through ``MNT_RECOVERY``.
 6. Done: the history is cleared, the halt released, ``REPLAY_COUNT`` counts, and ``IRQ_ALERT``
    pulses for a recovery that an alert started.
 
@@ -630,10 +629,10 @@ replayed. Each has the cycle time stamp and a blocked flag (whether the final co
 the bus). If the window is not covered, that is an entry inside the window was overwritten
 (more than 16 such commands in the window), such a command came while the history was frozen,
 a blocked entry was lost, or the window reaches further back than ``wr_retire_dly`` (a write of
-the window may already have retired), the fault ``replay_gap`` is raised (uncorrectable: the lost writes cannot be named)
-and ``REPLAY_GAP_COUNT`` counts; the replay goes on with what it has. It is never a silent loss.
-An alert that starts after the window was fixed (during PREA or replay), or a block during the
-replay, starts another recovery afterwards.
+the window may already have retired), the fault ``replay_gap`` is raised (uncorrectable: the
+lost writes cannot be named) and ``REPLAY_GAP_COUNT`` counts; the replay goes on with what it
+has. It is never a silent loss. An alert that starts after the window was fixed (during PREA or
+replay), or a block during the replay, starts another recovery afterwards.
 
 Ordering: the arbiter's hazard rules (CAM) keep two writes to one line, and a read and a write to
 one line, from being inside the window at once: a later write to a line waits until the earlier
