@@ -668,8 +668,18 @@ module ard_channel
     .o_reg_rdata            (refresh_reg_rdata)
   );
 
-  // CKE: low while the initialization list holds it low, else the refresh manager's level.
-  assign cke = refresh_cke & seq_cke;
+  // CKE: low while the initialization list holds it low, else the level of the monitor's final
+  // PDE, PDX, SRE and SRX (the DFI command stage's command state). The refresh manager's level
+  // is not applied: it falls after its entry is acknowledged, so it would take the DRAM into
+  // power-down after an entry that the monitor blocked (and after a blocked SRE into power-down
+  // instead of self-refresh); the recovery re-issues a blocked entry or exit instead.
+  assign cke = seq_cke;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // (the refresh manager's CKE level, see above; it shows in REF_STATUS)
+  logic unused_refresh_cke;
+  assign unused_refresh_cke = ^refresh_cke;
+  // verilator lint_on UNUSEDSIGNAL
 
   // The timing engine takes tRFC of the programmed fine-granularity refresh mode (at DDR5 the
   // DDR5 engine and the scheduler read the DDR5 timing registers themselves).
@@ -1320,11 +1330,12 @@ module ard_channel
                                         (seq_mnt_cmd.rank != '1) &&
                                         ((NR > 1) || (seq_mnt_cmd.rank == '0))));
   end
-  // DDR5: while phase 0 is taken by a held second CA word, no command of either slot reaches
-  // the DFI command stage on phase 0 (the scheduler leaves it free: its phase-0 input).
+  // DDR5: while phase 0 is taken by a held second CA word, the scheduler sends no command on
+  // phase 0 (its phase-0 input). The monitor's injection may move a command there; the monitor
+  // flags it, so the check is on the scheduler's commands, before the injection.
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ph0_busy |-> !(cim_row_cmd.valid && (cim_row_cmd.phase == '0)) &&
-                                !(cim_col_cmd.valid && (cim_col_cmd.phase == '0)));
+                   ph0_busy |-> !(row_cmd.valid && (row_cmd.phase == '0)) &&
+                                !(col_cmd.valid && (col_cmd.phase == '0)));
 `endif
 
 endmodule
