@@ -91,11 +91,17 @@ Missed targets
   full list) have not been measured in one whole run. CI's 30 minutes on an idle 8-core host
   are not shown either: every run so far shared its host (``doc/testplan.rst``, "CI and
   regression").
-* Release layout: ``make pnr`` has laid out 6 of the 16 automotive-x8 units with status ok
-  (``ard_timing``, ``ard_safety``, ``ard_dfi_cmd``, ``ard_scrub``, ``ard_refresh``,
-  ``ard_errlog``); the other 10 have no routed figure, so routing, DRC and post-route slack of the configuration
-  are not shown and the release check does not pass
-  (``doc/units/synthesis.rst``, "Layout (make pnr)").
+* Release layout: under the present constraints (minimum port delays of 0, tree ``35a69b1``)
+  ``make pnr`` has laid out 4 of the 16 automotive-x8 units with status ok (``ard_dfi_cmd``,
+  ``ard_safety``, ``ard_rdq``, ``ard_wrq``); ``ard_errlog``, ``ard_scrub`` and ``ard_arb`` stop in
+  the clock-tree step at the flow's hold-buffer limit (``RSZ-0060``; worst hold -55.5, -102.6 and
+  -61.6 ps): their inputs drive wide registers directly, and an input that may change at the
+  clock edge needs about 100 ps of added delay per bit against the clock tree's latency;
+  ``ard_timing`` and ``ard_refresh`` are routed under the earlier constraints only (and
+  ``ard_refresh`` has changed since); the other 7 have no routed figure, so the release check does
+  not pass (``doc/units/synthesis.rst``, "Layout (make pnr)").
+* ``make synth`` (server-rdimm) has not been run with the minimum port delays: its hold figures
+  are of the earlier constraints.
 
 Features not built
 ------------------

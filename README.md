@@ -213,10 +213,13 @@ unit of the top level, `SYNTH_JOBS=2 SYNTH_TIMEOUT=7200`, tree `9c973c3`): all 1
 no negative setup or hold slack at 2500 ps before placement (the largest `ard_port` 132,711
 cells, +482.6 ps; the tightest `ard_sched` 123,009 cells, +159.2 ps). The automotive-x8 top
 level flat (`ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8 f3ea78b`): 455,022 cells,
-+676.1 ps setup, +48.4 ps hold. `make pnr`: 6 of the 16 automotive-x8 units routed with no DRC
-violation and positive setup and hold slack at both corners (`ard_scrub`, `ard_dfi_cmd`,
-`ard_safety`, `ard_refresh` and `ard_errlog` on `45af7dc`; `ard_timing` with setup at WC and
-hold at BC recorded only); the others have no routed figure. `make xcheck` (tree `c343cfa`): all 31
++676.1 ps setup, +48.4 ps hold. These figures are of the earlier constraints; `syn/ard.sdc`
+now also sets minimum port delays of 0, and `make synth` has not been run with them. `make pnr`
+with the present constraints (tree `35a69b1`): `ard_dfi_cmd`, `ard_safety`, `ard_rdq` and
+`ard_wrq` routed with no DRC violation and positive setup and hold slack at both corners;
+`ard_errlog`, `ard_scrub` and `ard_arb` stop in the clock-tree step at the flow's hold-buffer
+limit (worst hold -55.5 to -102.6 ps); `ard_timing` and `ard_refresh` routed only under the
+earlier constraints; the other seven units have no routed figure. `make xcheck` (tree `c343cfa`): all 31
 control outputs known for 2,000 cycles after reset, 31 unknown without reset. The two-channel
 top level and the DDR5 channel have not been synthesized.
 
@@ -228,5 +231,6 @@ reasoning, and checks not run, a line and a reason each. In short: the starvatio
 missed at server-rdimm and server-ddr5 (the scheduler benches check the cap plus 32 cycles and
 miss it); the 2:1 read/write figure at server-ddr5 is missed; server-ddr5 lacks same-bank
 refresh, RFM, power-down, self-refresh, ZQ calibration, MRR and write CRC; coverage has not been
-measured on the whole suite; the release layout is not complete (6 of 16 units routed) and
+measured on the whole suite; the release layout is not complete (4 of 16 units routed under the
+present constraints, 3 stopped at the hold-buffer limit) and
 `make gls` has no result, so release 1.0 waits.
