@@ -46,6 +46,22 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   (DDR5 write CRC is not built): 72.22 % against 75 % (tree ``ef69925``, one attempt with the
   bank-hashed map); read/write turnarounds and row misses of the adaptive page policy at DDR5
   (``doc/units/ddr5.rst``, "Performance at server-ddr5").
+* ``top.server_rdimm.cim_tim_sat.s4.CCD1`` and ``top.automotive_x8.cim_tim_sat.s4.CCD1``: with
+  TIM_CCD_S and TIM_CCD_L above the read-to-write turnaround (here at the maximum, 63 nCK) the
+  monitor flags and blocks a WR that follows a RD of its rank as a tCCD_S / tCCD_L violation:
+  its tCCD rule covers every pair of column commands (``doc/units/cim.rst``, "Rules"), while
+  the timing engine and the device model apply tCCD between two reads and between two writes
+  only (the turnaround between a read and a write). The blocks reach ``ALERT_LIMIT`` and the
+  fail-safe answers SLVERR. With the DDR4 values of tCCD (4 to 8 nCK), below every turnaround,
+  the readings agree. Not fixed.
+* ``unit.cim5.s3`` (full list only): 2 failed checks in section B (small random timing values)
+  of the stream that the bench draws since it has its section C (the stream of the earlier
+  sections moved): a PREPB on phase 3 after an RDA to the same bank on phase 0 of the same
+  cycle, inside the write recovery of an earlier WR of the bank, is reported by the DDR5
+  monitor as tWR (its same-cycle pair check sees the bank still open) and by the bench's
+  reference as tRTP (a bank closed by an RDA is checked for tRAS and tRTP only, as
+  ``doc/units/cim.rst`` decides for DDR4); in a later cycle the monitor reports tRTP as well.
+  The precharge violates both rules; which one the report names is not decided; not fixed.
 * ``unit.cim5_rec.s2`` (full list only): no failed check, but fewer than 3 commands blocked as
   dependents of a blocked ACT in one of its two kinds (same cycle, later cycle), the bench's
   own minimum; the seed passed before the DDR5 work was merged; not analysed.

@@ -528,6 +528,12 @@ Tests of the command/address error handling (``dv/tests``):
   + tWR in place of tRTP for writes, used when the read D is a multiple of 4), read from the
   timing registers, and the injection moves it D mod 4 phases earlier, to phase 0. The
   same-cycle dependent column command is checked directly in the monitor's unit testbench.
+* ``cim_tim_sat``: nine bank and bank-group timing registers (tRCD, tRP, tRC, tRTP, tWR,
+  tRRD_S/L, tWTR_S/L; with ``+CCD=1`` also tCCD_S/L) written above their legal maximum (seed 1
+  the maximum + 1, seed 2 0xFFFF, others random), the device model at the maxima, blocking on,
+  random reads and full and partial writes: the monitor flags and blocks nothing, no read is
+  answered SLVERR. The DDR5 monitor's copy is checked by ``unit.cim5``
+  (section C: a set with fields above their maxima, saturated by the bench's reference).
 
 
 Low-power and quiesce handshakes

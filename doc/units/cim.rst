@@ -144,11 +144,17 @@ a rank, which take delays of different lengths, keep the larger value (one compa
 Since each counter belongs to one rule, the reported rule is the counter's rule: there are no
 shared counters with tags.
 
-Counter widths are those the delays need after the timing copy's saturation: 9 bits per bank
-(up to 507 nCK), 8 bits per bank group and for the rank's ACT, column, bus and tCKE counters
-(up to 251 nCK), 9 bits for power-down entry, 12 bits for tRFC, tXS, tXP, tZQ, tMRD and tMOD
-(up to 4091 nCK). A register value above its saturation makes the monitor less strict than
-the register, never stricter.
+Counter widths are those of the delays of the saturated timing copy. Each timing value is
+taken at most at its maximum of the timing engine's page ("Legal ranges": 63, 127 for tFAW, 255
+for tRAS, tRC, tMOD and tZQCS, 2047 for tRFC, tXS and tZQCL; tRFC2 and tRFC4 of ``REF_RFC`` take
+tRFC's, PL that of the other latencies), once, where the copy is unpacked: a register value
+above its maximum is the maximum, never wrapped, as for every other reader of the timing
+registers; the parity covers the register words as written. With the maxima every
+delay fits its counter (checked at elaboration): 9 bits per bank (up to 507 nCK; the longest
+delay 319 nCK), 8 bits per bank group and for the rank's ACT, column, bus and tCKE counters (up
+to 251 nCK; the longest 193 nCK), 9 bits for power-down entry, 12 bits for tRFC, tXS, tXP, tZQ,
+tMRD and tMOD (up to 4091 nCK). ``REF_XSDLL`` has no maximum: a value above 4091 nCK is taken as
+4091, so the monitor is then less strict than the refresh manager, never stricter.
 
 Shadow state
 ------------

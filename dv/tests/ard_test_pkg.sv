@@ -103,6 +103,7 @@ package ard_test_pkg;
   `include "ard_test_failsafe_alert_tmo.svh"
   `include "ard_test_failsafe_alert_limit.svh"
   `include "ard_test_failsafe_tcopy.svh"
+  `include "ard_test_cim_tim_sat.svh"
   `include "ard_test_ddr5_base.svh"
   `include "ard_test_ddr5_rand_mix.svh"
   `include "ard_test_ddr5_dev_fault.svh"
@@ -498,6 +499,10 @@ package ard_test_pkg;
       end
       "failsafe_tcopy": begin
         ard_test_failsafe_tcopy t = new(env, name, seed);
+        return t;
+      end
+      "cim_tim_sat": begin
+        ard_test_cim_tim_sat t = new(env, name, seed);
         return t;
       end
       "excl": begin

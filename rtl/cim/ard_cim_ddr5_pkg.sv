@@ -47,9 +47,14 @@ package ard_cim_ddr5_pkg;
 
   typedef cim5_rule_e rule5_t;
 
-  // Burst of BL16 on the data bus, in nCK
+  // Width of the bank-group and rank counters: the longest of their delays at the legal maxima
+  // of the DDR5 timing registers (RD to WR, CL + 8 + rtw_extra + 1, up to 263 nCK) needs one
+  // bit more than the DDR4 monitor's GCW; the bank counters keep BCW (up to 389 nCK).
   // verilator lint_off UNUSEDPARAM
-  // (every configuration's file list reads this package; only a DDR5 monitor uses it)
+  // (every configuration's file list reads this package; only a DDR5 monitor uses them)
+  localparam int unsigned D5_GCW = 9;
+
+  // Burst of BL16 on the data bus, in nCK
   localparam int unsigned D5_BURST_NCK = 8;
   // verilator lint_on UNUSEDPARAM
 

@@ -384,7 +384,7 @@ module ard_cim_ddr5_state
       assign col_bg = col_here && (i_col.bg == D5_BG_W'(g));
 
       ard_cim_cnt #(
-        .W(GCW)
+        .W(D5_GCW)
       ) u_act (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -397,7 +397,7 @@ module ard_cim_ddr5_state
       );
 
       ard_cim_cnt #(
-        .W(GCW)
+        .W(D5_GCW)
       ) u_ccd (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -410,7 +410,7 @@ module ard_cim_ddr5_state
       );
 
       ard_cim_cnt #(
-        .W(GCW)
+        .W(D5_GCW)
       ) u_ccd_wr (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -423,7 +423,7 @@ module ard_cim_ddr5_state
       );
 
       ard_cim_cnt #(
-        .W(GCW)
+        .W(D5_GCW)
       ) u_wtr (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -444,7 +444,7 @@ module ard_cim_ddr5_state
     busy_t [FAW_N-1:0] faw_busy;
 
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_act (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -458,7 +458,7 @@ module ard_cim_ddr5_state
 
     for (genvar k = 0; k < FAW_N; k++) begin : g_faw
       ard_cim_cnt #(
-        .W(GCW)
+        .W(D5_GCW)
       ) u_faw (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -483,7 +483,7 @@ module ard_cim_ddr5_state
 
     // Precharge to precharge (PREpb, PREab, PREsb) of the rank.
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_ppd (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -499,7 +499,7 @@ module ard_cim_ddr5_state
     // Rank: column commands and the data bus
     // -------------------------------------------------------------------------------------------
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_ccd (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -512,7 +512,7 @@ module ard_cim_ddr5_state
     );
 
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_ccd_wr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -525,7 +525,7 @@ module ard_cim_ddr5_state
     );
 
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_wtr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -539,7 +539,7 @@ module ard_cim_ddr5_state
 
     // A write of this rank after a read of any rank.
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_rtw (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -553,7 +553,7 @@ module ard_cim_ddr5_state
 
     // A read of this rank after a burst of another rank (two delays: the larger wins).
     ard_cim_cnt #(
-      .W       (GCW),
+      .W       (D5_GCW),
       .KEEP_MAX(1'b1)
     ) u_rsw_rd (
       .i_clk  (i_clk),
@@ -568,7 +568,7 @@ module ard_cim_ddr5_state
 
     // A write of this rank after a write of another rank.
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_rsw_wr (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -584,7 +584,7 @@ module ard_cim_ddr5_state
     // Rank: mode register writes
     // -------------------------------------------------------------------------------------------
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_mrd (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -597,7 +597,7 @@ module ard_cim_ddr5_state
     );
 
     ard_cim_cnt #(
-      .W(GCW)
+      .W(D5_GCW)
     ) u_mrw (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -6,8 +6,9 @@
 // checked against its parity bit; a mismatch is a level (o_par_err) until the word is written
 // again, and o_par_new pulses each time a word turns bad. i_flip_valid inverts parity bit
 // i_flip_idx (diagnostic injection). The derived delays (cim5_dly_t, doc/units/cim_ddr5.rst,
-// "Rules") are formed from the copy and registered. The refresh fields (tRFC, tRFCsb,
-// tREFSBRD, tREFI) are copied and parity-checked; no rule of this monitor reads them yet.
+// "Derived delays") are formed from the copy, each value saturated at its legal maximum, and
+// registered. The refresh fields (tRFC, tRFCsb, tREFSBRD, tREFI) are copied and parity-checked;
+// no rule of this monitor reads them yet.
 // Latency: a write in cycle c is in the copy in c+1 and in o_dly in c+2; o_par_err and
 // o_par_new are registered (the check of the copy of cycle c is in them in c+1).
 // Handshakes: none.
@@ -96,8 +97,49 @@ module ard_cim_ddr5_tcopy
   assign o_par_new = par_new_r;
 
   // ---------------------------------------------------------------------------------------------
-  // Fields of the copy
+  // Fields of the copy, saturated at the legal maxima of the DDR5 timing engine's page ("Legal
+  // ranges"): a value above its maximum is taken as the maximum, never wrapped, as the
+  // register file gives it to the scheduler and the timing engine. tRFCsb, tREFSBRD and tREFI
+  // have no maximum there (no rule of this monitor reads them).
   // ---------------------------------------------------------------------------------------------
+  localparam word_t MAX_SHORT = word_t'(127);  // latencies, bank, group, column, mode registers
+  localparam word_t MAX_MID = word_t'(255);  // tRAS, tRC, tFAW
+  localparam word_t MAX_LONG = word_t'(2047);  // tRFC
+
+  function automatic word_t lim(input word_t value, input word_t max);
+    return (value > max) ? max : value;
+  endfunction
+
+  function automatic d5_tim_cfg_t tim_sat(input d5_tim_cfg_t t);
+    d5_tim_cfg_t s;
+    s           = t;
+    s.cl        = lim(t.cl, MAX_SHORT);
+    s.cwl       = lim(t.cwl, MAX_SHORT);
+    s.rcd       = lim(t.rcd, MAX_SHORT);
+    s.rp        = lim(t.rp, MAX_SHORT);
+    s.ras       = lim(t.ras, MAX_MID);
+    s.rc        = lim(t.rc, MAX_MID);
+    s.rtp       = lim(t.rtp, MAX_SHORT);
+    s.wr        = lim(t.wr, MAX_SHORT);
+    s.ccd_s     = lim(t.ccd_s, MAX_SHORT);
+    s.ccd_l     = lim(t.ccd_l, MAX_SHORT);
+    s.ccd_l_wr  = lim(t.ccd_l_wr, MAX_SHORT);
+    s.ccd_s_wr  = lim(t.ccd_s_wr, MAX_SHORT);
+    s.wtr_s     = lim(t.wtr_s, MAX_SHORT);
+    s.wtr_l     = lim(t.wtr_l, MAX_SHORT);
+    s.rtw_extra = lim(t.rtw_extra, MAX_SHORT);
+    s.rrd_s     = lim(t.rrd_s, MAX_SHORT);
+    s.rrd_l     = lim(t.rrd_l, MAX_SHORT);
+    s.faw       = lim(t.faw, MAX_MID);
+    s.ppd       = lim(t.ppd, MAX_SHORT);
+    s.rtr_rd    = lim(t.rtr_rd, MAX_SHORT);
+    s.rtr_wr    = lim(t.rtr_wr, MAX_SHORT);
+    s.rfc       = lim(t.rfc, MAX_LONG);
+    s.mrd       = lim(t.mrd, MAX_SHORT);
+    s.mrw       = lim(t.mrw, MAX_SHORT);
+    return s;
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   // (the refresh fields are parity-checked only: their rules are not built)
   d5_tim_cfg_t tim;
@@ -110,26 +152,34 @@ module ard_cim_ddr5_tcopy
       bits[$bits(d5_tim_cfg_t)-1-k*D5_TIM_W-:D5_TIM_W] = word_r[k];
     end
     bits[1:0] = word_r[NUM_VAL][1:0];
-    tim = bits;
+    tim = tim_sat(bits);
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Derived delays. Every register is saturated first so that no sum wraps; each delay is then
-  // saturated to its counter's width minus one cycle of phases (a register value above that
-  // makes the monitor less strict than the register, never stricter).
+  // Derived delays, from the saturated values. With the maxima every delay fits its counter
+  // (checked below): no delay is clipped or wrapped.
   // ---------------------------------------------------------------------------------------------
-  localparam nck_t FMAX = nck_t'(1023);
-  localparam nck_t BMAX = nck_t'((1 << BCW) - 1 - CYCLE_NCK);
-  localparam nck_t GMAX = nck_t'((1 << GCW) - 1 - CYCLE_NCK);
   localparam nck_t BURST = nck_t'(D5_BURST_NCK);
+  // The longest delays of the maxima, as the loads of a command on phase 3 (the delay - 1):
+  // bank counters WRA to ACT (CWL + 8 + tWR + tRP) and ACT + tRAS + tRP; group and rank
+  // counters RD to WR (CL + 8 + rtw_extra + 1) and WR to RD (CWL + 8 + tWTR, or + rtr_rd + 1
+  // across ranks), tFAW.
+  localparam int unsigned LONG_BANK = 3 * int'(MAX_SHORT) + D5_BURST_NCK;
+  localparam int unsigned LONG_RAS_RP = int'(MAX_MID) + int'(MAX_SHORT);
+  localparam int unsigned LONG_GROUP = 2 * int'(MAX_SHORT) + D5_BURST_NCK + 1;
 
+  if ((LONG_BANK > (1 << BCW)) || (LONG_RAS_RP > (1 << BCW)) ||
+      (LONG_GROUP > (1 << D5_GCW)) || (int'(MAX_MID) > (1 << D5_GCW))) begin : g_width_check
+    $error("ard_cim_ddr5_tcopy: a delay of the legal maxima does not fit its counter");
+  end
+
+  // A saturated register value as a delay (every maximum fits nck_t).
+  // verilator lint_off UNUSEDSIGNAL
+  // (the upper bits of a saturated value are zero)
   function automatic nck_t f(input word_t value);
-    return (value > word_t'(FMAX)) ? FMAX : nck_t'(value);
+    return nck_t'(value);
   endfunction
-
-  function automatic nck_t sat(input nck_t value, input nck_t max);
-    return (value > max) ? max : value;
-  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic nck_t maxv(input nck_t a, input nck_t b);
     return (a > b) ? a : b;
@@ -150,38 +200,37 @@ module ard_cim_ddr5_tcopy
     rpre             = tim.rd_pre2 ? nck_t'(1) : '0;
     wpre             = tim.wr_pre2 ? nck_t'(1) : '0;
     wr_end           = f(tim.cwl) + BURST + f(tim.wr);
-    dly_nxt.rc       = sat(f(tim.rc), BMAX);
-    dly_nxt.rp       = sat(f(tim.rp), BMAX);
-    dly_nxt.ras      = sat(f(tim.ras), BMAX);
-    dly_nxt.ras_rp   = sat(f(tim.ras) + f(tim.rp), BMAX);
-    dly_nxt.rcd      = sat(f(tim.rcd), BMAX);
-    dly_nxt.rtp      = sat(f(tim.rtp), BMAX);
-    dly_nxt.wr       = sat(wr_end, BMAX);
-    dly_nxt.rtp_rp   = sat(f(tim.rtp) + f(tim.rp), BMAX);
-    dly_nxt.wr_rp    = sat(wr_end + f(tim.rp), BMAX);
-    dly_nxt.wr_rda   = sat(sub_min(wr_end, f(tim.rtp), nck_t'(0)), BMAX);
-    dly_nxt.rrd_s    = sat(f(tim.rrd_s), GMAX);
-    dly_nxt.rrd_l    = sat(f(tim.rrd_l), GMAX);
-    dly_nxt.faw      = sat(f(tim.faw), GMAX);
-    dly_nxt.ppd      = sat(f(tim.ppd), GMAX);
+    dly_nxt.rc       = f(tim.rc);
+    dly_nxt.rp       = f(tim.rp);
+    dly_nxt.ras      = f(tim.ras);
+    dly_nxt.ras_rp   = f(tim.ras) + f(tim.rp);
+    dly_nxt.rcd      = f(tim.rcd);
+    dly_nxt.rtp      = f(tim.rtp);
+    dly_nxt.wr       = wr_end;
+    dly_nxt.rtp_rp   = f(tim.rtp) + f(tim.rp);
+    dly_nxt.wr_rp    = wr_end + f(tim.rp);
+    dly_nxt.wr_rda   = sub_min(wr_end, f(tim.rtp), nck_t'(0));
+    dly_nxt.rrd_s    = f(tim.rrd_s);
+    dly_nxt.rrd_l    = f(tim.rrd_l);
+    dly_nxt.faw      = f(tim.faw);
+    dly_nxt.ppd      = f(tim.ppd);
     // A BL16 burst holds the data bus 8 nCK: no column command of the rank comes sooner.
-    dly_nxt.ccd_s    = sat(maxv(f(tim.ccd_s), BURST), GMAX);
-    dly_nxt.ccd_l    = sat(maxv(f(tim.ccd_l), BURST), GMAX);
-    dly_nxt.ccd_s_wr = sat(maxv(f(tim.ccd_s_wr), BURST), GMAX);
-    dly_nxt.ccd_l_wr = sat(maxv(f(tim.ccd_l_wr), BURST), GMAX);
-    dly_nxt.wtr_s    = sat(f(tim.cwl) + BURST + f(tim.wtr_s), GMAX);
-    dly_nxt.wtr_l    = sat(f(tim.cwl) + BURST + f(tim.wtr_l), GMAX);
+    dly_nxt.ccd_s    = maxv(f(tim.ccd_s), BURST);
+    dly_nxt.ccd_l    = maxv(f(tim.ccd_l), BURST);
+    dly_nxt.ccd_s_wr = maxv(f(tim.ccd_s_wr), BURST);
+    dly_nxt.ccd_l_wr = maxv(f(tim.ccd_l_wr), BURST);
+    dly_nxt.wtr_s    = f(tim.cwl) + BURST + f(tim.wtr_s);
+    dly_nxt.wtr_l    = f(tim.cwl) + BURST + f(tim.wtr_l);
     // Data-bus turnarounds and rank switches; the preamble flags add where the timing set's
     // package says (rd_pre2 to the read-to-write gap and to a read after another rank's read,
     // wr_pre2 to the write-to-read gap and to a write after another rank's write).
-    dly_nxt.rd2wr    = sat(sub_min(f(tim.cl) + BURST + f(tim.rtw_extra) + rpre, f(tim.cwl),
-                               nck_t'(1)), GMAX);
-    dly_nxt.rd2rd_r  = sat(BURST + f(tim.rtr_rd) + rpre, GMAX);
-    dly_nxt.wr2wr_r  = sat(BURST + f(tim.rtr_wr) + wpre, GMAX);
-    dly_nxt.wr2rd_r  = sat(sub_min(f(tim.cwl) + BURST + f(tim.rtr_rd) + wpre, f(tim.cl),
-                                   nck_t'(1)), GMAX);
-    dly_nxt.mrd      = sat(f(tim.mrd), GMAX);
-    dly_nxt.mrw      = sat(f(tim.mrw), GMAX);
+    dly_nxt.rd2wr    = sub_min(f(tim.cl) + BURST + f(tim.rtw_extra) + rpre, f(tim.cwl),
+                               nck_t'(1));
+    dly_nxt.rd2rd_r  = BURST + f(tim.rtr_rd) + rpre;
+    dly_nxt.wr2wr_r  = BURST + f(tim.rtr_wr) + wpre;
+    dly_nxt.wr2rd_r  = sub_min(f(tim.cwl) + BURST + f(tim.rtr_rd) + wpre, f(tim.cl), nck_t'(1));
+    dly_nxt.mrd      = f(tim.mrd);
+    dly_nxt.mrw      = f(tim.mrw);
   end
 
   always_ff @(posedge i_clk) begin

@@ -10,7 +10,7 @@
 // with it each time a word turns bad (a second bad word while the first is still bad pulses
 // again). i_flip_valid inverts parity bit
 // i_flip_idx (diagnostic injection). The derived delays (ard_cim_pkg::cim_dly_t) are formed
-// from the copy and registered.
+// from the copy, each timing value saturated at its legal maximum, and registered.
 // Latency: a write in cycle c is in the copy in c+1 and in o_dly in c+2; o_par_err and
 // o_par_new are registered (the check of the copy of cycle c is in them in c+1).
 // Handshakes: none.
@@ -141,6 +141,59 @@ module ard_cim_tcopy
   assign o_par_err = |bad_r;
   assign o_par_new = par_new_r;
 
+  // Legal maxima of the timing values (the timing engine's page, "Legal ranges"): a register
+  // value above its maximum is taken as the maximum, never wrapped, as the register file gives
+  // it to the scheduler and the timing engine. tRFC2 and tRFC4 (REF_RFC) take tRFC's maximum
+  // (the refresh manager hands them to the timing engine as its tRFC), PL that of the other
+  // latencies. tREFI has none (the refresh manager's; not read here); REF_XSDLL has none
+  // either and is saturated at its counter below.
+  localparam logic [TIM_W-1:0] MAX_SHORT = TIM_W'(63);  // latencies, bank, group, column
+  localparam logic [TIM_W-1:0] MAX_FAW = TIM_W'(127);
+  localparam logic [TIM_W-1:0] MAX_MID = TIM_W'(255);  // tRAS, tRC, tMOD, tZQCS
+  localparam logic [TIM_W-1:0] MAX_LONG = TIM_W'(2047);  // tRFC, tXS, tZQCL
+
+  function automatic logic [TIM_W-1:0] lim(input logic [TIM_W-1:0] value,
+                                           input logic [TIM_W-1:0] max);
+    return (value > max) ? max : value;
+  endfunction
+
+  function automatic tim_cfg_t tim_sat(input tim_cfg_t t);
+    tim_cfg_t s;
+    s           = t;
+    s.cl        = lim(t.cl, MAX_SHORT);
+    s.cwl       = lim(t.cwl, MAX_SHORT);
+    s.al        = lim(t.al, MAX_SHORT);
+    s.pl        = lim(t.pl, MAX_SHORT);
+    s.rcd       = lim(t.rcd, MAX_SHORT);
+    s.rp        = lim(t.rp, MAX_SHORT);
+    s.ras       = lim(t.ras, MAX_MID);
+    s.rc        = lim(t.rc, MAX_MID);
+    s.rtp       = lim(t.rtp, MAX_SHORT);
+    s.wr        = lim(t.wr, MAX_SHORT);
+    s.ccd_s     = lim(t.ccd_s, MAX_SHORT);
+    s.ccd_l     = lim(t.ccd_l, MAX_SHORT);
+    s.rrd_s     = lim(t.rrd_s, MAX_SHORT);
+    s.rrd_l     = lim(t.rrd_l, MAX_SHORT);
+    s.wtr_s     = lim(t.wtr_s, MAX_SHORT);
+    s.wtr_l     = lim(t.wtr_l, MAX_SHORT);
+    s.faw       = lim(t.faw, MAX_FAW);
+    s.rfc       = lim(t.rfc, MAX_LONG);
+    s.xp        = lim(t.xp, MAX_SHORT);
+    s.xs        = lim(t.xs, MAX_LONG);
+    s.mrd       = lim(t.mrd, MAX_SHORT);
+    s.mod       = lim(t.mod, MAX_MID);
+    s.zqcs      = lim(t.zqcs, MAX_MID);
+    s.zqcl      = lim(t.zqcl, MAX_LONG);
+    s.cke       = lim(t.cke, MAX_SHORT);
+    s.cksre     = lim(t.cksre, MAX_SHORT);
+    s.cksrx     = lim(t.cksrx, MAX_SHORT);
+    s.rtr_rd    = lim(t.rtr_rd, MAX_SHORT);
+    s.rtr_wr    = lim(t.rtr_wr, MAX_SHORT);
+    s.rtw_extra = lim(t.rtw_extra, MAX_SHORT);
+    s.wr_crc_dm = lim(t.wr_crc_dm, MAX_SHORT);
+    return s;
+  endfunction
+
   // Fields (layout of ard_regs_map_pkg::cfg_read); REF_CTRL[13:12] is the refresh mode.
   localparam int unsigned REF_CTRL_FGR_LSB = 12;
   // verilator lint_off UNUSEDSIGNAL
@@ -156,16 +209,18 @@ module ard_cim_tcopy
   ref_cfg_t   refr_r;
   // verilator lint_on UNUSEDSIGNAL
   logic [NUM_TIM-1:0][TIM_W-1:0] tim_words;
+  tim_cfg_t   tim_copy;  // the timing registers as written
 
   always_comb begin
     // tim_cfg_t lists cl first (most significant): register TIM_BASE + 4i is field i.
     for (int i = 0; i < NUM_TIM; i++) begin
       tim_words[NUM_TIM-1-i] = word_r[i][TIM_W-1:0];
     end
-    tim_r                    = '0;
-    tim_r[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W] = tim_words;
-    tim_r.rd_pre2            = word_r[W_PRE][0];
-    tim_r.wr_pre2            = word_r[W_PRE][1];
+    tim_copy                 = '0;
+    tim_copy[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W] = tim_words;
+    tim_copy.rd_pre2         = word_r[W_PRE][0];
+    tim_copy.wr_pre2         = word_r[W_PRE][1];
+    tim_r                    = tim_sat(tim_copy);
     dfi_r                    = '0;
     dfi_r.tphy_wrlat         = word_r[W_DFI][TIM_W-1:0];
     dfi_r.trddata_en         = word_r[W_DFI+1][TIM_W-1:0];
@@ -189,8 +244,8 @@ module ard_cim_tcopy
     sched_r.wr_retire_dly    = word_r[W_SCHED+2][11:0];
     refr_r                   = '0;
     refr_r.fgr_mode          = fgr_mode_e'(word_r[W_REF][REF_CTRL_FGR_LSB+:2]);
-    refr_r.rfc2              = word_r[W_REF+1][TIM_W-1:0];
-    refr_r.rfc4              = word_r[W_REF+1][2*TIM_W-1:TIM_W];
+    refr_r.rfc2              = lim(word_r[W_REF+1][TIM_W-1:0], MAX_LONG);
+    refr_r.rfc4              = lim(word_r[W_REF+1][2*TIM_W-1:TIM_W], MAX_LONG);
     refr_r.xsdll             = word_r[W_REF+2][15:0];
   end
 
@@ -198,18 +253,36 @@ module ard_cim_tcopy
   assign o_sched = sched_r;
 
   // ---------------------------------------------------------------------------------------------
-  // Derived delays (doc/units/cim.rst, "Rules"). Every register is saturated first so that no
-  // sum wraps; each delay is then saturated to its counter's width minus one cycle of phases.
+  // Derived delays (doc/units/cim.rst, "Rules"), from the saturated values. Each delay is also
+  // saturated at its counter's range (the width minus one cycle of phases): with the maxima
+  // every sum fits its counter (checked below), so only REF_XSDLL, which has no maximum, can
+  // reach that bound.
   // ---------------------------------------------------------------------------------------------
-  localparam nck_t FMAX = nck_t'(1023);  // register value ceiling before sums
   localparam nck_t BMAX = nck_t'((1 << BCW) - 1 - CYCLE_NCK);
   localparam nck_t GMAX = nck_t'((1 << GCW) - 1 - CYCLE_NCK);
   localparam nck_t RMAX = nck_t'((1 << RCW) - 1 - CYCLE_NCK);
   localparam nck_t BURST = nck_t'(BURST_BEATS / 2);
+  // The longest delays of the maxima: bank counters WRA to ACT (AL + CWL + 4 + tWR + wr_crc_dm
+  // + tRP) and ACT + tRAS + tRP; group and rank counters WR to RD (CWL + 4 + tWTR +
+  // wr_crc_dm) and RD to WR (CL + 4 + 2 + rtw_extra + 1); rank busy counters tRFC, tXS, tZQCL.
+  localparam int unsigned LONG_BANK = 5 * int'(MAX_SHORT) + int'(BURST_BEATS / 2);
+  localparam int unsigned LONG_RAS_RP = int'(MAX_MID) + int'(MAX_SHORT);
+  localparam int unsigned LONG_GROUP = 3 * int'(MAX_SHORT) + int'(BURST_BEATS / 2);
+  localparam int unsigned LONG_RTW = 2 * int'(MAX_SHORT) + int'(BURST_BEATS / 2) + 3;
 
+  if ((LONG_BANK > int'(BMAX)) || (LONG_RAS_RP > int'(BMAX)) || (LONG_GROUP > int'(GMAX)) ||
+      (LONG_RTW > int'(GMAX)) || (int'(MAX_FAW) > int'(GMAX)) ||
+      (int'(MAX_LONG) > int'(RMAX))) begin : g_width_check
+    $error("ard_cim_tcopy: a delay of the legal maxima does not fit its counter");
+  end
+
+  // A saturated register value as a delay (every maximum fits nck_t).
+  // verilator lint_off UNUSEDSIGNAL
+  // (the upper bits of a saturated value are zero)
   function automatic nck_t f(input logic [TIM_W-1:0] value);
-    return (value > TIM_W'(FMAX)) ? FMAX : nck_t'(value);
+    return nck_t'(value);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic nck_t sat(input nck_t value, input nck_t max);
     return (value > max) ? max : value;

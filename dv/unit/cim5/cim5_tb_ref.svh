@@ -76,30 +76,36 @@ class cim5_tb_ref;
     held_nck = NEVER;
   endfunction
 
+  // The register values as the timing page gives them to every unit ("Legal ranges", DDR5
+  // timing engine): a value above its maximum is the maximum (127, 255 for tRAS, tRC and tFAW).
+  static function int lim(int v, int m);
+    return (v > m) ? m : v;
+  endfunction
+
   function void set_tim(d5_tim_cfg_t t);
-    cl        = int'(t.cl);
-    cwl       = int'(t.cwl);
-    rcd       = int'(t.rcd);
-    rp        = int'(t.rp);
-    ras       = int'(t.ras);
-    rc        = int'(t.rc);
-    rtp       = int'(t.rtp);
-    wr        = int'(t.wr);
-    ccd_s     = int'(t.ccd_s);
-    ccd_l     = int'(t.ccd_l);
-    ccd_l_wr  = int'(t.ccd_l_wr);
-    ccd_s_wr  = int'(t.ccd_s_wr);
-    wtr_s     = int'(t.wtr_s);
-    wtr_l     = int'(t.wtr_l);
-    rtw_extra = int'(t.rtw_extra);
-    rrd_s     = int'(t.rrd_s);
-    rrd_l     = int'(t.rrd_l);
-    faw       = int'(t.faw);
-    ppd       = int'(t.ppd);
-    rtr_rd    = int'(t.rtr_rd);
-    rtr_wr    = int'(t.rtr_wr);
-    mrd       = int'(t.mrd);
-    mrw       = int'(t.mrw);
+    cl        = lim(int'(t.cl), 127);
+    cwl       = lim(int'(t.cwl), 127);
+    rcd       = lim(int'(t.rcd), 127);
+    rp        = lim(int'(t.rp), 127);
+    ras       = lim(int'(t.ras), 255);
+    rc        = lim(int'(t.rc), 255);
+    rtp       = lim(int'(t.rtp), 127);
+    wr        = lim(int'(t.wr), 127);
+    ccd_s     = lim(int'(t.ccd_s), 127);
+    ccd_l     = lim(int'(t.ccd_l), 127);
+    ccd_l_wr  = lim(int'(t.ccd_l_wr), 127);
+    ccd_s_wr  = lim(int'(t.ccd_s_wr), 127);
+    wtr_s     = lim(int'(t.wtr_s), 127);
+    wtr_l     = lim(int'(t.wtr_l), 127);
+    rtw_extra = lim(int'(t.rtw_extra), 127);
+    rrd_s     = lim(int'(t.rrd_s), 127);
+    rrd_l     = lim(int'(t.rrd_l), 127);
+    faw       = lim(int'(t.faw), 255);
+    ppd       = lim(int'(t.ppd), 127);
+    rtr_rd    = lim(int'(t.rtr_rd), 127);
+    rtr_wr    = lim(int'(t.rtr_wr), 127);
+    mrd       = lim(int'(t.mrd), 127);
+    mrw       = lim(int'(t.mrw), 127);
     rpre      = t.rd_pre2 ? 1 : 0;
     wpre      = t.wr_pre2 ? 1 : 0;
   endfunction

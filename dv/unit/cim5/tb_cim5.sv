@@ -1,17 +1,17 @@
 // tb_cim5: unit testbench of the DDR5 rules of the command integrity monitor (ard_cim_ddr5, one
-// subchannel of server-ddr5). Plusarg +SEED=<n>.
-// Function: runs sections on two timing sets per seed (seed 1: the test plan's DDR5-3200 set,
-// then a random small set; other seeds: two random small sets), each with blocking on and with
-// checking only: legal random traffic (nothing may be flagged or blocked) with single planted
-// violations of every rule (each must be flagged with its rule code and, with blocking, leave
-// as a deselect; a column command behind a blocked ACT must be refused as to a closed bank).
-// The independent reference (cim5_tb_ref) gives the expected verdict of every command in phase
-// order; the bench checks every cycle both slots' verdicts and final commands, the report of
-// the cycle, the first-violation record across random status clears, the status bits and the
-// counters. A section with checking off must flag and block nothing. Then parity flips of
-// the timing copy must each give one fault pulse and the status bit, and a rewrite must clear
-// the error. The run fails unless every rule was planted at least N_MIN times in each mode.
-// Prints TEST PASSED only if every check ran and held.
+// subchannel of server-ddr5). Plusarg +SEED=<n>. Function: runs sections on three timing sets per
+// seed (seed 1: the test plan's DDR5-3200 set, then a random small set; other seeds: two random
+// small sets; then a random small set with fields above their legal maximum, which the reference
+// saturates as the DDR5 timing page says), each with blocking on and with checking only: legal
+// random traffic (nothing may be flagged or blocked) with single planted violations of every rule
+// (each must be flagged with its rule code and, with blocking, leave as a deselect; a column
+// command behind a blocked ACT must be refused as to a closed bank). The independent reference
+// (cim5_tb_ref) gives the expected verdict of every command in phase order; the bench checks every
+// cycle both slots' verdicts and final commands, the report of the cycle, the first-violation
+// record across random status clears, the status bits and the counters. A section with checking off
+// must flag and block nothing. Then parity flips of the timing copy must each give one fault pulse
+// and the status bit, and a rewrite must clear the error. The run fails unless every rule was
+// planted at least N_MIN times in each mode. Prints TEST PASSED only if every check ran and held.
 `timescale 1ns / 1ps
 module tb_cim5;
   import ard_ddr5_pkg::*;
@@ -207,6 +207,61 @@ module tb_cim5;
     t.rd_pre2   = urand(0, 1);
     t.wr_pre2   = urand(0, 1);
     return t;
+  endfunction
+
+  // A set with fields above their legal maximum (DDR5 timing engine page, "Legal ranges": 127,
+  // 255 for tRAS, tRC and tFAW): tRCD, tWTR_L, CL and CWL always, every other group by chance,
+  // each value the maximum + 1 or random up to 0xFFFF. A group keeps the set's relations after
+  // the saturation (an _S value above its maximum takes its _L value with it, tRAS or tRP
+  // takes tRC); the reference saturates as the page says.
+  function automatic d5_tim_cfg_t over_max(d5_tim_cfg_t t);
+    d5_tim_cfg_t o;
+    o = t;
+    o.cl  = over(127);
+    o.cwl = over(127);
+    o.rcd = over(127);
+    o.wtr_l = over(127);
+    if (urand(0, 1) == 0) begin
+      o.ras = over(255);
+      o.rc  = over(255);
+    end
+    if (urand(0, 1) == 0) begin
+      o.rp = over(127);
+      o.rc = over(255);
+    end
+    if (urand(0, 1) == 0) o.rtp = over(127);
+    if (urand(0, 1) == 0) o.wr = over(127);
+    if (urand(0, 1) == 0) begin
+      o.ccd_s = over(127);
+      o.ccd_l = over(127);
+    end else if (urand(0, 1) == 0) begin
+      o.ccd_l = over(127);
+    end
+    if (urand(0, 1) == 0) begin
+      o.ccd_s_wr = over(127);
+      o.ccd_l_wr = over(127);
+    end else if (urand(0, 1) == 0) begin
+      o.ccd_l_wr = over(127);
+    end
+    if (urand(0, 1) == 0) o.wtr_s = over(127);
+    if (urand(0, 1) == 0) o.rtw_extra = over(127);
+    if (urand(0, 1) == 0) begin
+      o.rrd_s = over(127);
+      o.rrd_l = over(127);
+    end else if (urand(0, 1) == 0) begin
+      o.rrd_l = over(127);
+    end
+    if (urand(0, 1) == 0) o.faw = over(255);
+    if (urand(0, 1) == 0) o.ppd = over(127);
+    if (urand(0, 1) == 0) o.rtr_rd = over(127);
+    if (urand(0, 1) == 0) o.rtr_wr = over(127);
+    if (urand(0, 1) == 0) o.mrd = over(127);
+    if (urand(0, 1) == 0) o.mrw = over(127);
+    return o;
+  endfunction
+
+  function automatic logic [15:0] over(int unsigned max);
+    return (urand(0, 2) == 0) ? 16'(max + 1) : 16'(urand(max + 1, 16'hffff));
   endfunction
 
   // -----------------------------------------------------------------------------------------
@@ -441,6 +496,7 @@ module tb_cim5;
   initial begin
     d5_tim_cfg_t ta;
     d5_tim_cfg_t tb;
+    d5_tim_cfg_t tc;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n        = 1'b0;
@@ -465,13 +521,17 @@ module tb_cim5;
     gen = new(rm, NR);
     ta  = (seed == 1) ? D5_TIM_3200 : rand_tim();
     tb  = rand_tim();
+    tc  = over_max(rand_tim());
     $display("tb_cim5: seed %0d, set A %p", seed, ta);
     $display("tb_cim5: set B %p", tb);
+    $display("tb_cim5: set C (above the maxima) %p", tc);
     run_section("A block", ta, 1'b1, 1'b1, SEC_CYCLES);
     run_section("A flag", ta, 1'b1, 1'b0, SEC_CYCLES);
     run_section("B block", tb, 1'b1, 1'b1, SEC_CYCLES);
     run_section("B flag", tb, 1'b1, 1'b0, SEC_CYCLES);
     run_section("B off", tb, 1'b0, 1'b1, SEC_CYCLES / 4);
+    run_section("C block", tc, 1'b1, 1'b1, SEC_CYCLES);
+    run_section("C flag", tc, 1'b1, 1'b0, SEC_CYCLES);
     parity_test(tb);
     // Every rule planted in both modes
     for (int b = 0; b < 2; b++) begin
