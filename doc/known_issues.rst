@@ -128,10 +128,23 @@ Weaknesses found by reasoning
 * ``SCHED_RETIRE.starve_prep`` (the early-preparation age, reset 96) is read by no unit in this
   tree: the preparation it is for was part of the bank-owner scheduler that was taken out; the
   scheduler bench writes it.
-* Monitor, 2x / 4x refresh rule: its REF count follows the commands it lets pass, so a REF that
-  the DRAM ignored after a CA parity error and the recovery re-issued is counted twice, and a
-  later self-refresh exit can ask for extra REFs that the DRAM does not need (an ACT after it
-  would be flagged). Not tested.
+* REF counts after an alert recovery that re-issued a REF of its window: the DRAM may have
+  executed that REF twice, and the refresh manager's debt counts it once, so the DRAM can be
+  one REF of the mode further ahead than the debt says; and the extra REFs that follow the next
+  SRX (sent because the count is uncertain, ``doc/units/refresh.rst``, "Self-refresh in 2x /
+  4x") are not counted in the debt either, so when the DRAM did not need them it is one more
+  interval of 1x ahead. The offset stays (nothing tells the controller the DRAM's count); at
+  the pull-in limit the DRAM is then beyond the standard's limit. ``ref_replay_cim`` and
+  ``ref_replay_srx`` run with REF_LIMIT at 8 REFs of the mode, far from it. Not tested at the
+  limit.
+* A refresh mode change while a rank's REF count is uncertain after such a recovery: the
+  refresh manager aligns its own count to a multiple of the mode before the MR3 write, which
+  need not be the DRAM's (the standard's rule at a mode change). Not tested.
+* After a write-CRC alert whose window held a REF, the DRAM has executed the REF and its
+  re-issue: the monitor's count is exact there, but the recovery reports the count as
+  uncertain for both alert classes, so the monitor does not check the extra REFs after the
+  next SRX and the refresh manager sends them (``doc/units/cim.rst``, "Refresh around
+  self-refresh").
 * Alert recovery: after the consecutive-alert limit or the ALERT_n timeout the limit's trigger
   is not replayed; the fail-safe state then answers every outstanding transaction
   (``doc/units/safety.rst``).
@@ -208,6 +221,10 @@ Weaknesses found by reasoning
 
 Testbench:
 
+* The DDR4 device model's refresh rules (debt, tRFC, the REF count of the 2x / 4x mode and the
+  extra REFs after SRX) count the REFs sent on the bus, also one that the device ignored after
+  a CA parity error: after such a REF and its re-issue it takes the count as one higher than
+  the device's (``ref_replay_cim``, whose checks do not rest on it).
 * The scoreboard accepts the data of a write whose AW precedes a read's response, so it cannot
   see a write that overtakes an older read of its line (``war_hazard`` checks that case
   itself).

@@ -528,6 +528,20 @@ Tests of the command/address error handling (``dv/tests``):
   + tWR in place of tRTP for writes, used when the read D is a multiple of 4), read from the
   timing registers, and the injection moves it D mod 4 phases earlier, to phase 0. The
   same-cycle dependent column command is checked directly in the monitor's unit testbench.
+* ``ref_replay_cim`` and ``ref_replay_srx`` (CA parity on, the 2x or 4x mode by the run-time
+  mode change, REF_LIMIT 8 REFs of the mode, no idle REF; ``+FGR``, ``+BLOCK=1`` for blocking):
+  the REF count of a rank after a recovery that re-issued a REF of its alert window, and the
+  self-refresh period that follows, with the rank's count aligned by software REFs. In
+  ``ref_replay_cim`` the REF itself has the inverted CA parity (the device ignores it, the
+  replay executes it; the device's count is a multiple of the mode at the entry); in
+  ``ref_replay_srx`` a ZQCS after it (of rank 0 at server-rdimm, the REF on rank 1; of the
+  same rank tRFC later at automotive-x8, with a CA parity window raised to cover the REF),
+  so the device has executed the REF and its re-issue and needs the extra REFs after the exit.
+  Checks: one alert, the recovery and its re-issues, the device model's count against the
+  refresh manager's (REF_RANK state), whether the device model asked for extra REFs at the
+  exit (the scenario), the extra REFs of the mode between the SRX and its ZQ (the monitor's and
+  the refresh page's rule after such a recovery), no command flagged or blocked by the monitor
+  in the traffic on every rank after the exit, the device model's timing and refresh rules.
 * ``cim_tim_sat``: nine bank and bank-group timing registers (tRCD, tRP, tRC, tRTP, tWR,
   tRRD_S/L, tWTR_S/L; with ``+CCD=1`` also tCCD_S/L) written above their legal maximum (seed 1
   the maximum + 1, seed 2 0xFFFF, others random), the device model at the maxima, blocking on,

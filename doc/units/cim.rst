@@ -54,6 +54,9 @@ port                        dir  meaning
 ``o_wq_repend_valid/idx``   out  pulse: write-queue entry ``idx`` (issued, not retired) goes
                                  back to pending, at most one per cycle
 ``o_wq_retire_hold``        out  level: no write-queue entry retires (recovery open)
+``o_ref_unsure``            out  per rank, a pulse in the cycle a recovery finishes: the rank's
+                                 REF count since its last SRX or mode change is uncertain (to the
+                                 refresh manager; "Refresh around self-refresh")
 ``o_irq_alert``             out  pulse when a recovery started by ALERT_n finishes
 ``o_irq_cim``               out  pulse per cycle with a flagged violation
 ``o_fault_<field>``         out  one pulse per event, fields of ``fault_src_t``: ``ca_alert``,
@@ -285,6 +288,24 @@ before the first such MRS; a change of it restarts the count (the MRS that sets 
 the standard). Not checked: that the count is a multiple of 2 (4) when the mode changes (the
 device model checks it; the refresh manager aligns it), and the on-the-fly REF1x of the
 on-the-fly modes (the controller uses the fixed modes).
+
+REF count after a recovery. A REF of the alert window that reached the bus may or may not have
+been executed by the DRAM (DDR4 SDRAM standard, "Command/Address Parity": the commands around
+the failing one), and the replay re-issues it, so the DRAM may have executed one REF fewer than
+the monitor let pass. In the cycle a recovery finishes ("Done") ``ard_cim_rec`` pulses
+``o_ref_unsure`` for every rank that has a REF in its replay that was not blocked (a blocked
+REF never reached the DRAM, and its re-issue is its only execution), and for every rank when
+the replay found an entry of the window, or a blocked entry, lost from the history (it may have
+been a REF of any rank; the replay gap is reported as well). The pulse goes to the monitor's
+rank state and to the refresh manager. From it until the rank's count restarts (an SRX from
+self-refresh, or a mode change) the count is uncertain: an SRX in that time asks for no extra
+REF in the monitor (the DRAM's count may be a multiple of the mode, and the monitor is never
+stricter than the standard), and the refresh manager sends the extra REFs after it, as for a
+count that is not a multiple (``doc/units/refresh.rst``, "Self-refresh in 2x / 4x"). The pulse
+does not tell the pulse classes apart: after a write-CRC alert the DRAM has executed the REF
+and its re-issue, so the monitor's count is then exact and the refresh manager's one short. No
+SRX falls between a re-issued REF and the pulse: during a recovery only ``MNT_RECOVERY`` issues
+(``doc/units/refresh.rst``, "Maintenance enables").
 
 CA parity latency: PL delays every command inside the device by the same amount, so it cancels
 in every command-to-command rule; it counts only for power-down entry, where CKE (not delayed by
@@ -857,6 +878,11 @@ test plan are written from this page, independently of the design. The directed 
 ``cim_recovery`` (``dv/tests/ard_test_cim_recovery.svh``, CA parity on, PL = 0) plants one CA
 parity error through the monitor's injection and then, with blocking on, one ACT turned into an
 SRX, and checks the monitor's status, record and counters, the scoreboard and the device model.
+``ref_replay_cim`` and ``ref_replay_srx`` check the REF count after a recovery that re-issued a
+REF ("Refresh around self-refresh"), ``cim_tim_sat`` the saturated timing copy with registers
+above their maximum ("Counters"); ``unit.cim5`` runs a timing set above the maxima of the DDR5
+copy, ``unit.cim5_rec`` checks ``o_ref_unsure`` after every recovery against its reference
+(``doc/testplan.rst``, "Command/address errors").
 
 Run (``python3 dv/run_tests.py --build build --jobs 1 --only <test>``): ``cim_recovery`` on both
 configurations, and ``smoke``, ``gear_down``, ``rand_timing`` (seeds 1, 5), ``rank_mix`` (seeds

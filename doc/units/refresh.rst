@@ -70,6 +70,10 @@ Interfaces
      - out
      - per rank: after SRX, until its REFs and ZQ are issued and tXSDLL has passed (no ACT
        and no column command from the scheduler)
+   * - ``i_ref_unsure``
+     - in
+     - per rank, a pulse from the command integrity monitor's recovery: the rank's REF count
+       since its last SRX or mode change is uncertain ("Self-refresh in 2x / 4x")
    * - ``o_fault_tmo_lp``
      - out
      - pulse: no dfi_lp_ack within the programmed time, or dfi_lp_ack still high the
@@ -184,7 +188,15 @@ Refresh
   modulo 4. At SRX a count that is not a multiple of 2 (2x) or 4 (4x) asks for 2 (4) extra
   REFs of the mode; they are issued first after the exit, before the postponed REFs and the
   ZQ (the rank block holds the queue commands meanwhile), and are not counted in the debt
-  (the standard keeps them out of the average refresh interval).
+  (the standard keeps them out of the average refresh interval). The count is that of the
+  acknowledged REFs. An alert recovery of the command integrity monitor re-issues a REF of
+  its alert window through its own requester (``MNT_RECOVERY``), and the DRAM may have
+  executed the first one as well (DDR4 standard, "Command/Address Parity"): the monitor then
+  pulses ``i_ref_unsure`` for the rank (``doc/units/cim.rst``, "Refresh around
+  self-refresh"), and until the count restarts (SRX, mode change) it is uncertain. An SRX in
+  that time is followed by the 2 (4) extra REFs, as for a count that is not a multiple: if
+  the DRAM did not need them, they are REFs of the mode that the debt does not count, which
+  leaves the DRAM that much further ahead than the debt says (``doc/known_issues.rst``).
 * **One REF between SRX and the next SRE** (JEDEC DDR4 standard, "Self-Refresh Operation":
   the device needs at least one REF after an exit before it is put back into self-refresh).
   A rank that would enter self-refresh (idle timer, software request or quiesce) with no REF
@@ -410,6 +422,10 @@ Interplay with other units
 
 Verification
 ============
+
+``ref_replay_srx`` and ``ref_replay_cim`` (both configurations, ``doc/testplan.rst``,
+"Command/address errors"): the extra REFs after the SRX that follows a recovery which re-issued
+a REF of its alert window ("Self-refresh in 2x / 4x").
 
 ``dv/tests/ard_test_refresh.svh`` (both configurations): random traffic on rank 0 with the
 other ranks idle (REF count of every rank within 9 of the elapsed intervals, a postponed REF

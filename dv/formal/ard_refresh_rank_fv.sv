@@ -35,6 +35,7 @@ module ard_refresh_rank_fv
   input  logic             i_zq_due,
   input  logic             i_sw_ref,
   input  logic             i_sw_zq,
+  input  logic             i_ref_unsure,
   input  logic             i_occupied,
   input  logic             i_sr_hold,
   input  logic             i_q_close,

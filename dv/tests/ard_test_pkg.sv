@@ -103,6 +103,9 @@ package ard_test_pkg;
   `include "ard_test_failsafe_alert_tmo.svh"
   `include "ard_test_failsafe_alert_limit.svh"
   `include "ard_test_failsafe_tcopy.svh"
+  `include "ard_test_ref_replay_base.svh"
+  `include "ard_test_ref_replay_cim.svh"
+  `include "ard_test_ref_replay_srx.svh"
   `include "ard_test_cim_tim_sat.svh"
   `include "ard_test_ddr5_base.svh"
   `include "ard_test_ddr5_rand_mix.svh"
@@ -499,6 +502,14 @@ package ard_test_pkg;
       end
       "failsafe_tcopy": begin
         ard_test_failsafe_tcopy t = new(env, name, seed);
+        return t;
+      end
+      "ref_replay_cim": begin
+        ard_test_ref_replay_cim t = new(env, name, seed);
+        return t;
+      end
+      "ref_replay_srx": begin
+        ard_test_ref_replay_srx t = new(env, name, seed);
         return t;
       end
       "cim_tim_sat": begin

@@ -107,6 +107,7 @@ module tb_xcheck_ard_refresh;
     .o_cke                 (cke),
     .o_rfc                 (rfc),
     .o_rank_block          (rank_block),
+    .i_ref_unsure          ({NUM_RANKS{1'b0}}),
     // DFI low-power interface
     .o_dfi_lp_ctrl_req     (dfi_lp_ctrl_req),
     .o_dfi_lp_data_req     (dfi_lp_data_req),

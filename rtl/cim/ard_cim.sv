@@ -57,6 +57,9 @@ module ard_cim
   output logic                          o_wq_repend_valid,  // entry back to pending
   output logic     [CFG.WQ_IDX_W-1:0]   o_wq_repend_idx,
   output logic                          o_wq_retire_hold,   // no write retires
+  // Recovery: pulse per rank, its REF count since the last SRX or mode change is uncertain
+  // (a REF of the alert window was re-issued; to the refresh manager)
+  output logic     [CFG.NUM_RANKS-1:0]  o_ref_unsure,
   // Interrupt pulses (IRQ_ALERT: a recovery finished; IRQ_CIM: a violation)
   output logic                          o_irq_alert,
   output logic                          o_irq_cim,
@@ -190,6 +193,7 @@ module ard_cim
     .i_col          (inj_col),
     .i_col_seq      (i_col_seq),
     .i_seq_hold     (i_seq_hold),
+    .i_ref_unsure   (o_ref_unsure),
     .o_row          (fin_row),
     .o_col          (fin_col),
     .o_col_on_bus   (col_on_bus),
@@ -340,6 +344,7 @@ module ard_cim
     .o_done_alert   (rec_done_alert),
     .o_repend_evt   (rec_repend),
     .o_mnt_replay   (rec_mnt),
+    .o_ref_unsure   (o_ref_unsure),
     .o_state        (rec_state),
     .o_consec       (rec_consec)
   );

@@ -71,6 +71,7 @@ module ard_cim_rec
   output logic                    o_done_alert,  // ... one that an alert started
   output logic                    o_repend_evt,
   output logic                    o_mnt_replay,  // a REF/MRS/ZQ re-issue was acknowledged
+  output logic [CFG.NUM_RANKS-1:0] o_ref_unsure, // with o_done: REF count of the rank unknown
   output logic [2:0]              o_state,
   output logic [7:0]              o_consec
 );
@@ -400,6 +401,39 @@ module ard_cim_rec
       end
     end
   end
+
+  // REF counts. A REF of the alert window that reached the bus may or may not have been
+  // executed by the DRAM (DDR4 SDRAM standard, "Command/Address Parity": the commands around
+  // the failing one), and its re-issue is: the rank's count of REFs since its last SRX or mode
+  // change is then uncertain, which matters for the extra REFs of the 2x / 4x mode after
+  // the next SRX (the monitor's state and the refresh manager take o_ref_unsure). A blocked
+  // REF never reached the bus and its re-issue is its only execution. A history entry lost
+  // from the window, or a lost blocked entry, may have been a REF of any rank.
+  logic [NR-1:0] unsure_r;
+  logic          lost_in_win;
+  logic          unsure_lost;
+
+  assign lost_in_win = alert_mode_r && i_lost_valid && ts_after(i_lost_ts, win_start);
+  assign unsure_lost = i_lost_blocked || lost_in_win;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unsure_r <= '0;
+    end else if ((state_r == REC_IDLE) || (state_r == REC_DONE)) begin
+      unsure_r <= '0;
+    end else if (o_lost_ack && unsure_lost) begin
+      unsure_r <= '1;
+    end else if ((state_r == REC_REPLAY) && (walk_r < walk_n_r) && !mnt_valid_r && ent_need &&
+                 !i_ent.col && !i_ent.blocked && (i_ent.row.cmd == CMD_REF)) begin
+      for (int r = 0; r < NR; r++) begin
+        if (gb_rank(CFG, {i_ent.row.rank, i_ent.row.bg, i_ent.row.ba}) == RANK_W'(r)) begin
+          unsure_r[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_ref_unsure = (state_r == REC_DONE) ? unsure_r : '0;
 
   assign o_limit      = (state_r == REC_IDLE) && trig && limit_hit;
   assign o_gap        = (state_r == REC_PREA) && (state_nxt == REC_REPLAY) && gap_now;

@@ -41,6 +41,7 @@ module ard_cim_rules
   input  col_cmd_t                 i_col,
   input  logic                     i_col_seq,
   input  logic                     i_seq_hold,
+  input  logic [CFG.NUM_RANKS-1:0] i_ref_unsure,   // recovery: REF count of the rank uncertain
   // Final commands (valid low: blocked) and whether the column command reaches the bus
   output row_cmd_t                 o_row,
   output col_cmd_t                 o_col,
@@ -72,11 +73,13 @@ module ard_cim_rules
   if (CFG.PROTO == PROTO_DDR5) begin : g_ddr5
     // verilator lint_off UNUSEDSIGNAL
     // (DDR5 takes its copy from i_cfg; there is no MPR mode, power-down or self-refresh state,
-    // and the DDR4 PRE-to-idle-bank flag has no DDR5 rule)
+    // so no refresh state around self-refresh, and the DDR4 PRE-to-idle-bank flag has no DDR5
+    // rule)
     logic unused_ddr4;
     // verilator lint_on UNUSEDSIGNAL
 
-    assign unused_ddr4 = ^{i_reg_wr_data, i_reg_wr_strb, i_pre_idle_en, i_col_seq, i_seq_hold};
+    assign unused_ddr4 = ^{i_reg_wr_data, i_reg_wr_strb, i_pre_idle_en, i_col_seq, i_seq_hold,
+                           i_ref_unsure};
 
     ard_cim_ddr5_wrap #(
       .CFG(CFG)
@@ -184,14 +187,15 @@ module ard_cim_rules
     ard_cim_state #(
       .CFG(CFG)
     ) u_state (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_dly  (cp_dly),
-      .i_row  (o_row),
-      .i_col  (bus_col),
-      .o_bank (st_bank),
-      .o_bg   (st_bg),
-      .o_rank (st_rank)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dly       (cp_dly),
+      .i_row       (o_row),
+      .i_col       (bus_col),
+      .i_ref_unsure(i_ref_unsure),
+      .o_bank      (st_bank),
+      .o_bg        (st_bg),
+      .o_rank      (st_rank)
     );
 
     assign o_row_blk    = i_row.valid && !o_row.valid;

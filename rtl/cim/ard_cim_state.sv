@@ -5,7 +5,8 @@
 // tCCD_L, tWTR_L; per rank tRRD_S, tFAW (the last four ACTs), tCCD_S, tWTR_S, the data-bus
 // rules across ranks, tXP, tXS, tZQ, tRFC, tMOD, tMRD, power-down entry, tCKE, the power-down
 // and self-refresh flags, the MPR mode (MRS to MR3), the REF owed between SRX and SRE and the
-// extra REFs of the 2x / 4x mode owed after SRX. Every counter registers its per-phase verdict
+// extra REFs of the 2x / 4x mode owed after SRX (none while a recovery has left the REF count
+// uncertain, i_ref_unsure). Every counter registers its per-phase verdict
 // (ard_cim_cnt), so the checks only select. The load values (delay plus phase) are formed once
 // per command, not per counter.
 // Updated only from the final commands that the monitor lets pass (i_row / i_col with valid =
@@ -31,6 +32,8 @@ module ard_cim_state
   input  row_cmd_t                              i_row,
   input  col_cmd_t                              i_col,
   // verilator lint_on UNUSEDSIGNAL
+  // Recovery: pulse per rank, its REF count since the last SRX or mode change is uncertain
+  input  logic     [CFG.NUM_RANKS-1:0]          i_ref_unsure,
   // Shadow state (registered)
   output bank_st_t [CFG.NUM_GBANKS-1:0]         o_bank,
   output bg_st_t   [CFG.NUM_RANKS-1:0][NUM_BG-1:0] o_bg,
@@ -177,6 +180,7 @@ module ard_cim_state
       .i_col        (i_col),
       .i_dly        (i_dly),
       .i_mpr        (mpr_r[r]),
+      .i_ref_unsure (i_ref_unsure[r]),
       .i_bank_open  (bank_open),
       .i_bank_act_rp(bank_act_rp),
       .o_bg         (o_bg[r]),

@@ -3,7 +3,8 @@
 // Function: per bank group tRRD_L, tCCD_L, tWTR_L; per rank tRRD_S, tFAW (the last four ACTs),
 // tCCD_S, tWTR_S, the data-bus rules across ranks, tXP, tXS, tXSDLL, tZQ, tRFC, tMOD, tMRD,
 // power-down entry, tCKE, the power-down and self-refresh flags, the REF owed between SRX and
-// SRE and the extra REFs of the 2x / 4x mode owed after SRX; the idle rule (tRP of every bank)
+// SRE and the extra REFs of the 2x / 4x mode owed after SRX (none after an SRX while a
+// recovery has left the rank's REF count uncertain); the idle rule (tRP of every bank)
 // and the open flag of the rank from its banks' state. The load values come formed from
 // ard_cim_state.
 // Updated only from the final commands that the monitor lets pass.
@@ -31,6 +32,7 @@ module ard_cim_state_rank
   input  cim_dly_t                              i_dly,
   // verilator lint_on UNUSEDSIGNAL
   input  logic                                  i_mpr,          // the rank is in MPR mode
+  input  logic                                  i_ref_unsure,   // pulse: REF count uncertain
   input  logic  [BANKS_PER_RANK-1:0]            i_bank_open,    // open flags of its banks
   input  busy_t [BANKS_PER_RANK-1:0]            i_bank_act_rp,  // tRP verdicts of its banks
   output bg_st_t [NUM_BG-1:0]                   o_bg,
@@ -131,9 +133,13 @@ module ard_cim_state_rank
   // command. The mode is MR3 A8:A6 of the last MRS to MR3 of the rank on the bus, or
   // REF_CTRL before the first one; the count restarts when the mode changes. An ACT or
   // column command that passes with REFs owed clears them (the DRAM's refresh state is lost
-  // anyway; it is flagged once).
+  // anyway; it is flagged once). After a recovery that re-issued a REF of the alert window
+  // (i_ref_unsure) the DRAM may have executed fewer REFs than the monitor let pass: the count
+  // is uncertain until it restarts, and an SRX in that time asks for no extra REF (the
+  // monitor is never stricter than the standard; the refresh manager sends them).
   // -------------------------------------------------------------------------------------------
   logic       need_ref_r;
+  logic       unsure_r;    // the REF count since the last SRX or mode change is uncertain
   logic       mr3_seen_r;
   logic [1:0] mr3_mode_r;
   logic [1:0] cmode_r;     // the mode the REFs were counted in
@@ -153,20 +159,26 @@ module ard_cim_state_rank
       cmode_r    <= FGR_MODE_1X;
       rcnt_r     <= '0;
       extra_r    <= '0;
+      unsure_r   <= 1'b0;
     end else begin
+      if (i_ref_unsure) begin
+        unsure_r <= 1'b1;
+      end
       if (row_here && i_cmd.row_mr3) begin
         mr3_seen_r <= 1'b1;
         mr3_mode_r <= mr3_new;
         if (mr3_new != cmode_r) begin
-          cmode_r <= mr3_new;
-          rcnt_r  <= '0;
+          cmode_r  <= mr3_new;
+          rcnt_r   <= '0;
+          unsure_r <= 1'b0;
         end
       end
       if (row_here && i_cmd.row_ref) begin
         need_ref_r <= 1'b0;
         if (mode_now != cmode_r) begin
-          cmode_r <= mode_now;
-          rcnt_r  <= 2'd1;
+          cmode_r  <= mode_now;
+          rcnt_r   <= 2'd1;
+          unsure_r <= 1'b0;
         end else begin
           rcnt_r <= rcnt_r + 2'd1;
         end
@@ -175,15 +187,19 @@ module ard_cim_state_rank
         end
       end
       if (row_here && i_cmd.row_sre && (mode_now != cmode_r)) begin
-        cmode_r <= mode_now;
-        rcnt_r  <= '0;
+        cmode_r  <= mode_now;
+        rcnt_r   <= '0;
+        unsure_r <= 1'b0;
       end
       // Only an exit from self-refresh restarts the count (an SRX outside self-refresh,
       // flagged, is a CKE rise that the DRAM does not act on).
       if (row_here && i_cmd.row_srx && sr_r) begin
         need_ref_r <= 1'b1;
         rcnt_r     <= '0;
-        if ((cmode_r == FGR_MODE_2X) && rcnt_r[0]) begin
+        unsure_r   <= 1'b0;
+        if (unsure_r || i_ref_unsure) begin
+          extra_r <= '0;
+        end else if ((cmode_r == FGR_MODE_2X) && rcnt_r[0]) begin
           extra_r <= 3'd2;
         end else if ((cmode_r == FGR_MODE_4X) && (rcnt_r != '0)) begin
           extra_r <= 3'd4;

@@ -53,6 +53,9 @@ module ard_refresh
   // (REF_XSDLL, from the SRX's acknowledge) has not passed: no ACT or column command may reach
   // them, so no RD or WR comes before the DLL has locked
   output logic [CFG.NUM_RANKS-1:0]             o_rank_block,
+  // Command integrity monitor's recovery: pulse per rank, a REF of the rank in the alert
+  // window was re-issued, so its REF count since the last SRX or mode change is uncertain
+  input  logic [CFG.NUM_RANKS-1:0]             i_ref_unsure,
   // DFI low-power interface
   output logic                                 o_dfi_lp_ctrl_req,
   output logic                                 o_dfi_lp_data_req,
@@ -398,6 +401,7 @@ module ard_refresh
       .i_zq_due    (zq_due_r),
       .i_sw_ref    (sw_ref[r]),
       .i_sw_zq     (sw_zq[r]),
+      .i_ref_unsure (i_ref_unsure[r]),
       .i_occupied  (occ_r[r]),
       .i_sr_hold   (sw_sr_req),
       .i_q_close   (q_close),

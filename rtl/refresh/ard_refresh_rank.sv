@@ -3,9 +3,10 @@
 // since the last REF, pending software REF / ZQCS, the idle timer, the power state (active,
 // precharge power-down, self-refresh) and the one maintenance command asked for next. While
 // active: urgent REF (debt at the postponement limit, or 8 intervals without REF), after SRX
-// the extra REFs of 2x / 4x, the postponed REFs and the ZQ (ACT and column commands blocked
-// until that ZQ and tXSDLL), quiesce close (PREA or SRE), software REF, ZQCS, self-refresh
-// entry (one REF after an SRX first), idle REF (postponed, then pulled in), power-down entry.
+// the extra REFs of 2x / 4x (also when a recovery left the REF count uncertain), the
+// postponed REFs and the ZQ (ACT and column commands blocked until that ZQ and tXSDLL),
+// quiesce close (PREA or SRE), software REF, ZQCS, self-refresh entry (one REF after an SRX
+// first), idle REF (postponed, then pulled in), power-down entry.
 // Power-down: postponed REFs wait; a queue entry, urgent REF, ZQ, software or self-refresh
 // request wakes the rank. Self-refresh: debt and interval count stand still; a queue entry
 // wakes the rank unless software or a quiesce holds it. A pending mode change: the rank
@@ -49,6 +50,7 @@ module ard_refresh_rank
   input  logic                 i_zq_due,       // periodic ZQCS interval elapsed
   input  logic                 i_sw_ref,       // software REF (pulse)
   input  logic                 i_sw_zq,        // software ZQCS (pulse)
+  input  logic                 i_ref_unsure,   // pulse: the REF count of the mode is uncertain
   input  logic                 i_occupied,     // the rank has queue entries (registered)
   input  logic                 i_sr_hold,      // software self-refresh request (level)
   input  logic                 i_q_close,      // quiesce: close the banks
@@ -163,6 +165,8 @@ module ard_refresh_rank
   logic [EXTRA_W-1:0]         extra_nxt;
   logic [GRP_W-1:0]           grp_r;           // REFs since the last SRX or mode change, mod 4
   logic [GRP_W-1:0]           grp_nxt;
+  logic                       unsure_r;        // grp_r may not be the DRAM's count (recovery)
+  logic                       unsure_nxt;
   logic                       srx_ref_r;       // SRX since the last REF: no SRE before a REF
   logic                       srx_ref_nxt;
   logic [TIM_W-1:0]           dll_r;           // cycles of tXSDLL left after SRX
@@ -369,7 +373,11 @@ module ard_refresh_rank
 
   // JEDEC DDR4 fine granularity refresh, self-refresh entry and exit: in 2x (4x) mode a REF
   // count since the last SRX or mode change that is not a multiple of 2 (4) at SRE asks for
-  // 2 (4) extra REFs of the mode after the exit, outside the average refresh interval.
+  // 2 (4) extra REFs of the mode after the exit, outside the average refresh interval. The
+  // count is that of the acknowledged REFs; a recovery of the command integrity monitor
+  // re-issues a REF of its alert window through its own requester, and the DRAM may have
+  // executed the first one as well (i_ref_unsure): until the count restarts it is uncertain,
+  // and the exit is followed by the extra REFs, as for a count that is not a multiple.
   // Mode change: the old mode's ticks of this cycle (the registered one and the counter's own)
   // are counted before the conversion. A REF is never acknowledged in this cycle (the ranks
   // hold their REFs until the mode is applied).
@@ -383,10 +391,14 @@ module ard_refresh_rank
   end
 
   always_comb begin : c_group
-    grp_nxt   = grp_r;
-    extra_nxt = extra_r;
+    logic unsure;
+    unsure     = unsure_r || i_ref_unsure;
+    grp_nxt    = grp_r;
+    extra_nxt  = extra_r;
+    unsure_nxt = unsure;
     if (i_apply) begin
-      grp_nxt = '0;
+      grp_nxt    = '0;
+      unsure_nxt = 1'b0;
     end else if (ack_ref) begin
       grp_nxt = grp_r + 1'b1;
     end
@@ -394,10 +406,11 @@ module ard_refresh_rank
       extra_nxt = extra_r - 1'b1;
     end
     if (i_ack && (cmd_r == CMD_SRX)) begin
-      grp_nxt = '0;
-      if ((shift_r == SHIFT_2X) && grp_r[0]) begin
+      grp_nxt    = '0;
+      unsure_nxt = 1'b0;
+      if ((shift_r == SHIFT_2X) && (grp_r[0] || unsure)) begin
         extra_nxt = EXTRA_W'(2);
-      end else if ((shift_r == SHIFT_4X) && (grp_r != '0)) begin
+      end else if ((shift_r == SHIFT_4X) && ((grp_r != '0) || unsure)) begin
         extra_nxt = EXTRA_W'(4);
       end else begin
         extra_nxt = '0;
@@ -443,6 +456,7 @@ module ard_refresh_rank
       srx_pay_r <= 1'b0;
       extra_r   <= '0;
       grp_r     <= '0;
+      unsure_r  <= 1'b0;
       srx_ref_r <= 1'b0;
       dll_r     <= '0;
       shift_r   <= '0;
@@ -464,6 +478,7 @@ module ard_refresh_rank
       srx_pay_r <= srx_pay_nxt;
       extra_r   <= extra_nxt;
       grp_r     <= grp_nxt;
+      unsure_r  <= unsure_nxt;
       srx_ref_r <= srx_ref_nxt;
       dll_r     <= dll_nxt;
       if (i_apply) begin

@@ -501,6 +501,10 @@ module ard_channel
   logic     cim_mnt_valid;
   row_cmd_t cim_mnt_cmd;
   logic     cim_mnt_urgent;
+  // The monitor's recovery re-issued a REF of the rank's alert window: its REF count since the
+  // last SRX or mode change is uncertain (pulse, to the refresh manager; DDR4 and DDR5 alike,
+  // at DDR5 without self-refresh it has no effect)
+  logic [NR-1:0] cim_ref_unsure;
 
   // A rank command (REF, PREA, MRS, ZQ, power-down, self-refresh) names bank 0 of its rank by
   // the global bank index across {rank, bg, ba} (doc/units/ddr5.rst, "Controller line address
@@ -647,6 +651,7 @@ module ard_channel
     .o_cke                  (refresh_cke),
     .o_rfc                  (refresh_rfc),
     .o_rank_block            (refresh_rank_block),
+    .i_ref_unsure           (cim_ref_unsure),
     .o_dfi_lp_ctrl_req      (o_dfi_lp_ctrl_req),
     .o_dfi_lp_data_req      (o_dfi_lp_data_req),
     .o_dfi_lp_wakeup        (o_dfi_lp_wakeup),
@@ -844,6 +849,7 @@ module ard_channel
     .o_wq_repend_valid    (cim_wq_repend_valid),
     .o_wq_repend_idx      (cim_wq_repend_idx),
     .o_wq_retire_hold     (cim_wq_retire_hold),
+    .o_ref_unsure         (cim_ref_unsure),
     .o_irq_alert          (cim_irq_alert),
     .o_irq_cim            (cim_irq_cim),
     .o_fault_ca_alert     (cim_fault_ca_alert),

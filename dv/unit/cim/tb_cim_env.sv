@@ -94,6 +94,7 @@ module tb_cim_env #(
     .o_wq_repend_valid   (wq_repend_valid),
     .o_wq_repend_idx     (wq_repend_idx),
     .o_wq_retire_hold    (wq_retire_hold),
+    .o_ref_unsure        (),             // not checked here (unit.cim5_rec checks it)
     .o_irq_alert         (irq_alert),
     .o_irq_cim           (irq_cim),
     .o_fault_ca_alert    (f_ca_alert),

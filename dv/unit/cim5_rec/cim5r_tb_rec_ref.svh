@@ -7,7 +7,9 @@
 // or issued while the history is frozen for a replay); and gives for a recovery the expected
 // replay, in the original order: every blocked entry and, for an alert, every entry of the alert
 // window [alert seen - window, replay] (window by the pulse class), a write as the re-pend of
-// its entry and a REF or MRS as its re-issue; and whether the window is a replay gap.
+// its entry and a REF or MRS as its re-issue; whether the window is a replay gap; and the ranks
+// whose REF count the recovery leaves uncertain (a REF of the replay that reached the bus, or
+// every rank when an entry of the window or a blocked entry was lost).
 class cim5r_tb_rec_ref;
 
   typedef struct {
@@ -27,11 +29,14 @@ class cim5r_tb_rec_ref;
   int unsigned par_win;
   int unsigned crc_win;
   int unsigned retire_dly;
+  int unsigned gb_rank_lsb;   // lowest bit of the rank in the global bank index
+  bit [3:0]    exp_unsure;    // ranks of the last expect_replay whose REF count is uncertain
 
   function new();
     par_win    = 12;
     crc_win    = 16;
     retire_dly = 16;
+    gb_rank_lsb = 5;
     reset();
   endfunction
 
@@ -98,12 +103,19 @@ class cim5r_tb_rec_ref;
     win   = cls_par ? par_win : crc_win;
     start = t_seen - longint'(win);
     ev.delete();
+    exp_unsure = '0;
     foreach (hist[i]) begin
       if (hist[i].blocked || (alert && (hist[i].cyc >= start))) begin
         if (hist[i].col) ev.push_back($sformatf("REPEND q%0d", hist[i].qidx));
         else ev.push_back(cim5r_tb_conv::row_event(hist[i].row));
+        if (!hist[i].col && !hist[i].blocked && (hist[i].row.cmd == CMD_REF)) begin
+          int unsigned gb;
+          gb = int'({hist[i].row.rank, hist[i].row.bg, hist[i].row.ba});
+          exp_unsure[gb>>gb_rank_lsb] = 1'b1;
+        end
       end
     end
+    if (lost_blocked || (alert && lost_valid && (lost_cyc >= start))) exp_unsure = '1;
     gap = lost_blocked || (alert && lost_valid && (lost_cyc >= start)) ||
         (alert && (win > retire_dly));
     lost_blocked = 1'b0;  // taken by the replay

@@ -12,7 +12,8 @@
 // recovery: the halt from the trigger's cycle, one PREA per populated rank in rank order naming
 // bank 0 of the rank, no PREA before ALERT_n has risen, the replay (write re-pends and REF/MRS
 // re-issues) in the original order, the first re-issue at least tRP after its rank's PREA, the
-// replay-gap fault, the alert, replay and re-issue counters and the alert interrupt.
+// replay-gap fault, the alert, replay and re-issue counters, the alert interrupt, and the ranks
+// whose REF count the recovery reports as uncertain (o_ref_unsure).
 // Prints TEST PASSED only if every check ran and held.
 `timescale 1ns / 1ps
 module tb_cim5_rec;
@@ -88,6 +89,7 @@ module tb_cim5_rec;
   logic                  repend_valid;
   logic [CFG.WQ_IDX_W-1:0] repend_idx;
   logic                  retire_hold;
+  logic [NR-1:0]         ref_unsure;
   logic                  irq_alert;
   logic                  irq_cim;
   logic                  f_ca;
@@ -127,6 +129,7 @@ module tb_cim5_rec;
     .o_wq_repend_valid   (repend_valid),
     .o_wq_repend_idx     (repend_idx),
     .o_wq_retire_hold    (retire_hold),
+    .o_ref_unsure        (ref_unsure),
     .o_irq_alert         (irq_alert),
     .o_irq_cim           (irq_cim),
     .o_fault_ca_alert    (f_ca),
@@ -194,6 +197,8 @@ module tb_cim5_rec;
   longint          gap_pulses;
   longint          par_pulses;
   // Recovery tracking
+  bit [NR-1:0]     got_unsure;    // REF count pulses of the recovery in progress
+  int unsigned     n_unsure;      // recoveries that left a rank's REF count uncertain
   bit              rec_on;
   bit              rec_alert;
   bit              rec_par;
@@ -436,6 +441,10 @@ module tb_cim5_rec;
     end
     // Recovery: halt, retire hold, re-pends of this cycle
     if (halt) check(retire_hold, "write retirement not held during a recovery");
+    if (ref_unsure != '0) begin
+      check(halt && rec_on, $sformatf("REF count pulse %b outside a recovery", ref_unsure));
+      got_unsure |= ref_unsure;
+    end
     if (repend_valid) rec_got.push_back($sformatf("REPEND q%0d", repend_idx));
     if (repend_valid) m_wr++;
     if (irq_alert) irq_alerts++;
@@ -488,6 +497,7 @@ module tb_cim5_rec;
       rec_expected = 1'b0;
       rec_got.delete();
       prea_ranks.delete();
+      got_unsure = '0;
       exp_trig = -1;
     end else if (!rec_on && (exp_trig >= 0) && (exp_trig <= cyc)) begin
       fail($sformatf("no halt in the trigger's cycle %0d", exp_trig));
@@ -504,6 +514,9 @@ module tb_cim5_rec;
             "%0d PREA requests, expected %0d", prea_ranks.size(), populated()));
       check(rec_got == rec_exp, $sformatf(
             "replay %p, expected %p (cycle %0d)", rec_got, rec_exp, cyc));
+      check(got_unsure == NR'(hr.exp_unsure), $sformatf(
+            "REF count pulse %b, expected %b (cycle %0d)", got_unsure, NR'(hr.exp_unsure), cyc));
+      if (got_unsure != '0) n_unsure++;
       m_replays++;
       if (rec_alert) m_alerts++;
       if (rec_gap) m_gaps++;
@@ -923,6 +936,7 @@ module tb_cim5_rec;
     n_dep_next  = 0;
     n_rec_alert = 0;
     n_rec_block = 0;
+    n_unsure    = 0;
     n_par_inv   = 0;
     n_flip      = 0;
     n_inj_rule  = 0;
@@ -932,6 +946,7 @@ module tb_cim5_rec;
     rm  = new(NR);
     gen = new(rm, NR);
     hr  = new();
+    hr.gb_rank_lsb = CFG.GB_RANK_LSB;
     ta  = (seed == 1) ? D5_TIM_3200 : rand_tim();
     tb  = rand_tim();
     $display("tb_cim5_rec: seed %0d, set A %p", seed, ta);
@@ -957,6 +972,11 @@ module tb_cim5_rec;
              n_rec_alert, n_rec_block, n_par_inv, n_flip);
     $display("tb_cim5_rec: copy flips, %0d illegal-command and %0d rank injections, %0d checks",
              n_inj_rule, n_rank_rule, checks);
+    $display("tb_cim5_rec: %0d recoveries left a rank's REF count uncertain", n_unsure);
+    if (n_unsure == 0) begin
+      missing++;
+      $display("tb_cim5_rec: MISSING no recovery re-issued a REF of its alert window");
+    end
     if ((n_dep_same < N_DEP) || (n_dep_next < N_DEP)) begin
       missing++;
       $display("tb_cim5_rec: MISSING dependents (minimum %0d of each)", N_DEP);
