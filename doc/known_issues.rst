@@ -137,6 +137,12 @@ Weaknesses found by reasoning
   the pull-in limit the DRAM is then beyond the standard's limit. ``ref_replay_cim`` and
   ``ref_replay_srx`` run with REF_LIMIT at 8 REFs of the mode, far from it. Not tested at the
   limit.
+* Timing registers with tRC below tRAS + tRP (within the legal ranges, for example tRAS and
+  tRC both at 255): in a ``cim_tim_sat`` run with TIM_RAS above its maximum the monitor flagged
+  an ACT that the timing engine had issued as tRP (``CIM_VIOL_INFO`` 0x80880111). The timing
+  engine covers the tRAS part of an auto-precharge's start by the tRC counter of the ACT
+  (``doc/units/timing.rst``, "Delay conventions and decisions"), which holds only with tRC >=
+  tRAS + tRP; not analysed further. ``cim_tim_sat`` keeps tRAS at its reset value.
 * A refresh mode change while a rank's REF count is uncertain after such a recovery: the
   refresh manager aligns its own count to a multiple of the mode before the MR3 write, which
   need not be the DRAM's (the standard's rule at a mode change). Not tested.
