@@ -68,6 +68,22 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   and the same binary with ``+TEST=ddr5_perf_rw +SEED=<n>``); read/write turnarounds and row
   misses of the adaptive page policy at DDR5 (``doc/units/ddr5.rst``, "Performance at
   server-ddr5").
+* ``top.server_rdimm.cim_tim_sat.s4.CCD1`` and ``top.automotive_x8.cim_tim_sat.s4.CCD1``: with
+  TIM_CCD_S and TIM_CCD_L above the read-to-write turnaround (here at the maximum, 63 nCK) the
+  monitor flags and blocks a WR that follows a RD of its rank as a tCCD_S / tCCD_L violation:
+  its tCCD rule covers every pair of column commands (``doc/units/cim.rst``, "Rules"), while
+  the timing engine and the device model apply tCCD between two reads and between two writes
+  only (the turnaround between a read and a write). The blocks reach ``ALERT_LIMIT`` and the
+  fail-safe answers SLVERR. With the DDR4 values of tCCD (4 to 8 nCK), below every turnaround,
+  the readings agree. Not fixed.
+* ``unit.cim5.s3`` (full list only): 2 failed checks in section B (small random timing values)
+  of the stream that the bench draws since it has its section C (the stream of the earlier
+  sections moved): a PREPB on phase 3 after an RDA to the same bank on phase 0 of the same
+  cycle, inside the write recovery of an earlier WR of the bank, is reported by the DDR5
+  monitor as tWR (its same-cycle pair check sees the bank still open) and by the bench's
+  reference as tRTP (a bank closed by an RDA is checked for tRAS and tRTP only, as
+  ``doc/units/cim.rst`` decides for DDR4); in a later cycle the monitor reports tRTP as well.
+  The precharge violates both rules; which one the report names is not decided; not fixed.
 * ``unit.cim5_rec.s2`` (full list only): no failed check (221,345 checks), but 1 command
   blocked as a dependent of a blocked ACT in the same cycle, against the bench's own minimum
   of 3 (3 in the next cycle; ``dv/run_tests.py --tier full --only unit.cim5_rec``, tree
@@ -155,10 +171,6 @@ Weaknesses found by reasoning
 * ``SCHED_RETIRE.starve_prep`` (the early-preparation age, reset 96) is read by no unit in this
   tree: the preparation it is for was part of the bank-owner scheduler that was taken out; the
   scheduler bench writes it.
-* Monitor, 2x / 4x refresh rule: its REF count follows the commands it lets pass, so a REF that
-  the DRAM ignored after a CA parity error and the recovery re-issued is counted twice, and a
-  later self-refresh exit can ask for extra REFs that the DRAM does not need (an ACT after it
-  would be flagged). Not tested.
 * Alert recovery, blocked PDE or SRE with the DFI low-power handshake or the DRAM clock disable
   on (``REF_CTRL`` ``lp_pd_en``, ``lp_sr_en``, ``sr_clk_dis``): the refresh manager takes the
   rank as entered at once and may raise the low-power request or stop the DRAM clock before the
@@ -178,6 +190,29 @@ Weaknesses found by reasoning
   splits one of the words; a read that lost its words still raises the read data enable of
   ``ard_channel_ddr5_dfi``. At DDR4 the lost column command is dropped whole (``ard_dfi_cmd``).
   Not tested at server-ddr5.
+* REF counts after an alert recovery that re-issued a REF of its window: the DRAM may have
+  executed that REF twice, and the refresh manager's debt counts it once, so the DRAM can be
+  one REF of the mode further ahead than the debt says; and the extra REFs that follow the next
+  SRX (sent because the count is uncertain, ``doc/units/refresh.rst``, "Self-refresh in 2x /
+  4x") are not counted in the debt either, so when the DRAM did not need them it is one more
+  interval of 1x ahead. The offset stays (nothing tells the controller the DRAM's count); at
+  the pull-in limit the DRAM is then beyond the standard's limit. ``ref_replay_cim`` and
+  ``ref_replay_srx`` run with REF_LIMIT at 8 REFs of the mode, far from it. Not tested at the
+  limit.
+* Timing registers with tRC below tRAS + tRP (within the legal ranges, for example tRAS and
+  tRC both at 255): in a ``cim_tim_sat`` run with TIM_RAS above its maximum the monitor flagged
+  an ACT that the timing engine had issued as tRP (``CIM_VIOL_INFO`` 0x80880111). The timing
+  engine covers the tRAS part of an auto-precharge's start by the tRC counter of the ACT
+  (``doc/units/timing.rst``, "Delay conventions and decisions"), which holds only with tRC >=
+  tRAS + tRP; not analysed further. ``cim_tim_sat`` keeps tRAS at its reset value.
+* A refresh mode change while a rank's REF count is uncertain after such a recovery: the
+  refresh manager aligns its own count to a multiple of the mode before the MR3 write, which
+  need not be the DRAM's (the standard's rule at a mode change). Not tested.
+* After a write-CRC alert whose window held a REF, the DRAM has executed the REF and its
+  re-issue: the monitor's count is exact there, but the recovery reports the count as
+  uncertain for both alert classes, so the monitor does not check the extra REFs after the
+  next SRX and the refresh manager sends them (``doc/units/cim.rst``, "Refresh around
+  self-refresh").
 * Alert recovery: after the consecutive-alert limit or the ALERT_n timeout the limit's trigger
   is not replayed; the fail-safe state then answers every outstanding transaction
   (``doc/units/safety.rst``).
@@ -263,6 +298,10 @@ Weaknesses found by reasoning
 
 Testbench:
 
+* The DDR4 device model's refresh rules (debt, tRFC, the REF count of the 2x / 4x mode and the
+  extra REFs after SRX) count the REFs sent on the bus, also one that the device ignored after
+  a CA parity error: after such a REF and its re-issue it takes the count as one higher than
+  the device's (``ref_replay_cim``, whose checks do not rest on it).
 * The scoreboard accepts the data of a write whose AW precedes a read's response, so it cannot
   see a write that overtakes an older read of its line (``war_hazard`` checks that case
   itself).

@@ -631,6 +631,26 @@ Tests of the command/address error handling (``dv/tests``):
   read is retried; the rounds go on until three ended so (at most 200), at least one must, no
   error response is accepted, no command is blocked, and the device model and the scoreboard
   find no error.
+* ``ref_replay_cim`` and ``ref_replay_srx`` (CA parity on, the 2x or 4x mode by the run-time
+  mode change, REF_LIMIT 8 REFs of the mode, no idle REF; ``+FGR``, ``+BLOCK=1`` for blocking):
+  the REF count of a rank after a recovery that re-issued a REF of its alert window, and the
+  self-refresh period that follows, with the rank's count aligned by software REFs. In
+  ``ref_replay_cim`` the REF itself has the inverted CA parity (the device ignores it, the
+  replay executes it; the device's count is a multiple of the mode at the entry); in
+  ``ref_replay_srx`` a ZQCS after it (of rank 0 at server-rdimm, the REF on rank 1; of the
+  same rank tRFC later at automotive-x8, with a CA parity window raised to cover the REF),
+  so the device has executed the REF and its re-issue and needs the extra REFs after the exit.
+  Checks: one alert, the recovery and its re-issues, the device model's count against the
+  refresh manager's (REF_RANK state), whether the device model asked for extra REFs at the
+  exit (the scenario), the extra REFs of the mode between the SRX and its ZQ (the monitor's and
+  the refresh page's rule after such a recovery), no command flagged or blocked by the monitor
+  in the traffic on every rank after the exit, the device model's timing and refresh rules.
+* ``cim_tim_sat``: nine bank and bank-group timing registers (tRCD, tRP, tRC, tRTP, tWR,
+  tRRD_S/L, tWTR_S/L; with ``+CCD=1`` also tCCD_S/L) written above their legal maximum (seed 1
+  the maximum + 1, seed 2 0xFFFF, others random), the device model at the maxima, blocking on,
+  random reads and full and partial writes: the monitor flags and blocks nothing, no read is
+  answered SLVERR. The DDR5 monitor's copy is checked by ``unit.cim5``
+  (section C: a set with fields above their maxima, saturated by the bench's reference).
 
 
 Low-power and quiesce handshakes

@@ -109,6 +109,7 @@ module tb_xcheck_ard_refresh;
     .o_rfc                 (rfc),
     .o_rank_block          (rank_block),
     .o_rank_pd_sr          (rank_pd_sr),
+    .i_ref_unsure          ({NUM_RANKS{1'b0}}),
     // DFI low-power interface
     .o_dfi_lp_ctrl_req     (dfi_lp_ctrl_req),
     .o_dfi_lp_data_req     (dfi_lp_data_req),
