@@ -296,6 +296,14 @@ Weaknesses found by reasoning
   top-level tests do not check the monitor's fault output: the monitor's rank view or the
   test's rank setting is wrong; not analysed (seen on tree ``63f596d``, not run since).
 
+* The server-rdimm ``perf_*`` measurement window (20,000 cycles) holds no REF of a busy rank:
+  the refresh manager postpones up to 8 REFs of it, so ``perf_rw_crc`` (all traffic in rank 0)
+  measures none of rank 0's refresh. With a 60,000-cycle window (a scratch copy of the test) the
+  2:1 mix with write CRC gave 70.79 to 72.51 % on seeds 1, 4, 5 and 8 of this tree's scheduler,
+  below 75 %; the other perf figures were not measured with such a window (``doc/testplan.rst``,
+  "Performance targets and their measurement", says the window holds refreshes of every rank,
+  which is not true for a busy rank).
+
 Testbench:
 
 * The DDR4 device model's refresh rules (debt, tRFC, the REF count of the 2x / 4x mode and the
