@@ -70,3 +70,8 @@ ARD_UTIL ?= 40
 export CORE_UTILIZATION = $(ARD_UTIL)
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Timing repair after the clock tree and after global routing: the hold buffer limit of
+# syn/hold_repair.tcl (a unit alone needs a hold delay on every directly captured input).
+export PRE_CTS_TCL          = $(ARD_SYN_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ARD_SYN_DIR)/hold_repair.tcl
