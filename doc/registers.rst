@@ -290,7 +290,12 @@ columns stream to the others. The map stays a bijection for every row.
 DRAM timing (tim)
 =================
 
-One value in nCK per register, field [15:0].
+One value in nCK per register, field [15:0]. A value above the register's legal maximum (the
+timing engine's page, "Legal ranges": 63; TIM_FAW 127; TIM_RAS, TIM_RC, TIM_MOD and TIM_ZQCS
+255; TIM_RFC, TIM_XS and TIM_ZQCL 2047) is stored as that maximum, never wrapped: a read
+returns the stored value, and the scheduler, the timing engine, the refresh manager and every
+other unit that reads the register file's configuration use it. TIM_PL and TIM_REFI have no
+maximum below the field's. Byte strobes merge first: the merged value is the one saturated.
 
 .. list-table::
    :header-rows: 1
@@ -530,13 +535,21 @@ Scheduler (sched)
      - 0x01222080 / 0x01122080
      - [11:0] starvation cap (cycles), [13:12] page policy (0 open, 1 closed, 2 adaptive), [19:16]
        adaptive hit threshold, [23:20] RMW reserved read entries, [27:24] scrub reserved read
-       entries
+       entries (limits below)
    * - 0x348
      - SCHED_RETIRE
      - RW
      - 0x00600010
      - [11:0] cycles after a write's data left before the entry retires, [27:16] early
        preparation age (cycles), read by no unit in this release (``doc/known_issues.rst``)
+
+The read-queue reservations of SCHED_CTRL are stored within these limits, and a read returns
+the stored values: each field is at least 1 (a write of 0 stores 1), and the two together are
+at most the read queue's entries less one, so that a port read can always be inserted into an
+empty queue (server-rdimm 63, automotive-x8 7, server-ddr5 31 per subchannel). A write whose
+fields exceed that stores the RMW field up to the limit less one and the scrub field up to the
+limit less the stored RMW field: at automotive-x8 a write of 15 and 15 stores 6 and 1, a write
+of 3 and 15 stores 3 and 4. With 4-bit fields the sum limit binds at automotive-x8 only.
 
 QoS and bandwidth credits (qos)
 ===============================
@@ -625,7 +638,8 @@ ECC, refresh, injection (ecc, refr, inject)
      - REF_RFC
      - RW
      - 0x010001A0
-     - [15:0] tRFC2 (nCK, 2x mode), [31:16] tRFC4 (nCK, 4x mode); 1x uses TIM_RFC
+     - [15:0] tRFC2 (nCK, 2x mode), [31:16] tRFC4 (nCK, 4x mode); 1x uses TIM_RFC; each at
+       most TIM_RFC's maximum, 2047 (a larger value is stored as 2047)
    * - 0x414
      - REF_LP
      - RW
@@ -741,7 +755,11 @@ DDR5 timing (d5_tim)
 
 ``d5_tim_cfg_t`` of ``ard_ddr5_tim_pkg``: one 16-bit value in nCK per register, in field order
 from 0xE00, then the preamble register. Reset: the test plan's DDR5-3200 timing set
-(``doc/units/timing_ddr5.rst`` lists each value's source in the DDR5 standard). The command
+(``doc/units/timing_ddr5.rst`` lists each value's source in the DDR5 standard). A value above
+the register's legal maximum (the DDR5 timing engine's page, "Legal ranges": 127; D5_TIM_RAS,
+D5_TIM_RC and D5_TIM_FAW 255; D5_TIM_RFC 2047; D5_TIM_RFCSB, D5_TIM_REFSBRD and D5_TIM_REFI have
+no maximum below the field's) is stored as that maximum, never wrapped: a read returns the
+stored value, and every unit that reads the register file's configuration uses it. The command
 integrity monitor's DDR5 timing copy takes a write to any of these offsets (``d5_tim_hit``).
 
 .. list-table::

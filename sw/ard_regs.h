@@ -121,8 +121,15 @@
 #define ARD_LINE_BG_LSB            27u /* 2 bits */
 #define ARD_LINE_RANK_LSB          29u /* 2 bits */
 
-/* DRAM timing, one value in nCK per register, field [15:0] */
+/* DRAM timing, one value in nCK per register, field [15:0]. A value above the register's
+ * legal maximum is stored (and read back) as the maximum: 63, TIM_FAW 127, TIM_RAS, TIM_RC,
+ * TIM_MOD and TIM_ZQCS 255, TIM_RFC, TIM_XS and TIM_ZQCL 2047; TIM_PL and TIM_REFI take any
+ * 16-bit value. */
 #define ARD_TIM_MASK               0x0000FFFFu
+#define ARD_TIM_MAX_SHORT          63u
+#define ARD_TIM_MAX_FAW            127u
+#define ARD_TIM_MAX_MID            255u
+#define ARD_TIM_MAX_LONG           2047u
 #define ARD_REG_TIM_CL             0x200u
 #define ARD_REG_TIM_CWL            0x204u
 #define ARD_REG_TIM_AL             0x208u
@@ -160,7 +167,13 @@
 #define ARD_TIM_PREAMBLE_WR2       (1u << 1)
 
 /* server-ddr5 only (unmapped in the DDR4 configurations): DDR5 timing of both subchannels,
- * one value in nCK per register, field [15:0], then the preamble register */
+ * one value in nCK per register, field [15:0], then the preamble register. A value above the
+ * register's legal maximum is stored (and read back) as the maximum: 127, D5_TIM_RAS, D5_TIM_RC
+ * and D5_TIM_FAW 255, D5_TIM_RFC 2047; D5_TIM_RFCSB, D5_TIM_REFSBRD and D5_TIM_REFI take any
+ * 16-bit value. */
+#define ARD_D5_TIM_MAX_SHORT       127u
+#define ARD_D5_TIM_MAX_MID         255u
+#define ARD_D5_TIM_MAX_LONG        2047u
 #define ARD_REG_D5_TIM_BASE        0xE00u
 #define ARD_REG_D5_TIM_CL          0xE00u
 #define ARD_REG_D5_TIM_CWL         0xE04u
@@ -244,6 +257,9 @@
 #define ARD_SCHED_CTRL_RSV_RMW_SHIFT    20u
 #define ARD_SCHED_CTRL_RSV_SCRUB_MASK   0x0F000000u
 #define ARD_SCHED_CTRL_RSV_SCRUB_SHIFT  24u
+/* The two reservations are stored as at least 1 each and together at most the read-queue
+ * entries (HWCFG1[7:0]) less one; beyond that the RMW field keeps up to the limit less one and
+ * the scrub field what is left. */
 #define ARD_REG_SCHED_RETIRE            0x348u
 #define ARD_SCHED_RETIRE_DLY_MASK       0x00000FFFu
 #define ARD_SCHED_RETIRE_DLY_SHIFT      0u
@@ -295,7 +311,8 @@
 #define ARD_REF_CTRL_LP_PD_EN           (1u << 20)
 #define ARD_REF_CTRL_LP_SR_EN           (1u << 21)
 #define ARD_REF_CTRL_QUIESCE_SR         (1u << 24)
-#define ARD_REG_REF_RFC                 0x410u  /* [15:0] tRFC2, [31:16] tRFC4 (nCK) */
+#define ARD_REG_REF_RFC                 0x410u  /* [15:0] tRFC2, [31:16] tRFC4 (nCK), each at
+                                                  * most ARD_TIM_MAX_LONG */
 #define ARD_REG_REF_LP                  0x414u
 #define ARD_REF_LP_WAKEUP_PD_MASK       0x0000000Fu
 #define ARD_REF_LP_WAKEUP_SR_MASK       0x000000F0u

@@ -47,7 +47,9 @@ Controller domain (``ard_regfile``):
    address (``reg_access``) and the error flag formed (unmapped or unaligned, RO write,
    unprivileged write); decode results and the request are registered.
 2. Access: an accepted write updates its register (the configuration struct through
-   ``cfg_write``: one case over the address, each field merged under the byte strobes); the
+   ``cfg_write``: one case over the address, each field merged under the byte strobes; a
+   timing value above its legal maximum stored as the maximum, the read-queue reservations
+   within their limits, ``doc/registers.rst``; ``a_cfg_limits`` asserts the stored copy); the
    read data is selected from the registered state (``cfg_read``, constants, interrupt
    registers, counter snapshot, or the unit-owned registers' read bus). The
    response (read data, or 0 for a write or an error, and the error flag), the write stream

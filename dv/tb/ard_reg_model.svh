@@ -29,6 +29,11 @@ class ard_reg_model;
     int unsigned width;
   } field_t;
 
+  // Legal maxima of the timing registers in register order (doc/registers.rst, "DRAM timing";
+  // the timing engine's page, "Legal ranges"): a larger value is stored as the maximum. PL and
+  // tREFI keep the whole field.
+  int unsigned tim_max[32];
+  localparam int unsigned RFC_MAX = 2047;  // tRFC2 and tRFC4 of REF_RFC
   ard_apb_driver apb;
   // server-ddr5: the DDR5 timing set of the device model and its dfi_rddata_en to valid
   // latency (set by the environment), from which program_all takes the DFI latencies.
@@ -97,6 +102,8 @@ class ard_reg_model;
                  "rtw_extra", "wr_crc_dm"};
     tim_reset = '{22, 16, 0, 6, 22, 22, 52, 74, 12, 24, 4, 8, 4, 8, 4, 12, X4 ? 16 : 34, 560,
                   12480, 10, 576, 10, 24, 128, 512, 8, 16, 16, 2, 2, 0, 6};
+    tim_max = '{63, 63, 63, 16'hffff, 63, 63, 255, 255, 63, 63, 63, 63, 63, 63, 63, 63, 127, 2047,
+                16'hffff, 63, 2047, 63, 255, 255, 2047, 63, 63, 63, 63, 63, 63, 63};
     // Identification and control.
     add_reg("ID", 12'h000, 32'h4152_4443, 32'h0, 32'hffff_ffff, ACC_RO);
     add_reg("VERSION", 12'h004, 32'h0001_0000, 32'h0, 32'hffff_ffff, ACC_RO);
@@ -369,6 +376,35 @@ class ard_reg_model;
               impl ? (32'h1f | (32'((1 << ard_tb_cfg_pkg::TB_NUM_PORTS) - 1) << 8)) : 32'h0,
               32'hffff_ffff, ACC_RW);
     end
+  endfunction
+
+  static function int unsigned sat(int unsigned v, int unsigned max);
+    return (v > max) ? max : v;
+  endfunction
+
+  // Value that a write of v (merged under its strobes) leaves in register r, by the page: timing
+  // values above their maximum are stored as the maximum (TIM_*, both halves of REF_RFC); the
+  // read-queue reservations of SCHED_CTRL ([23:20] RMW, [27:24] scrub) are each at least 1 and
+  // together at most the read-queue entries less one, the RMW field kept up to that limit less
+  // one and the scrub field taking what is left.
+  function bit [31:0] stored_value(int r, bit [31:0] v);
+    int unsigned lim;
+    int unsigned rmw;
+    int unsigned scrub;
+    if (regs[r].addr >= 12'h200 && regs[r].addr <= 12'h27c) begin
+      return 32'(sat(int'(v[15:0]), tim_max[(regs[r].addr-12'h200)/4])) | (v & ~32'hffff);
+    end
+    if (regs[r].name == "REF_RFC") begin
+      return {16'(sat(int'(v[31:16]), RFC_MAX)), 16'(sat(int'(v[15:0]), RFC_MAX))};
+    end
+    if (regs[r].name == "SCHED_CTRL") begin
+      lim   = ard_tb_cfg_pkg::TB_CFG.RDQ_DEPTH - 1;
+      rmw   = (v[23:20] == 0) ? 1 : sat(int'(v[23:20]), sat(lim - 1, 15));
+      scrub = (v[27:24] == 0) ? 1 : sat(int'(v[27:24]), sat(lim - rmw, 15));
+      v[23:20] = 4'(rmw);
+      v[27:24] = 4'(scrub);
+    end
+    return v;
   endfunction
 
   function int find_reg(string name);

@@ -1,9 +1,10 @@
 // ard_test_regs: every register of doc/registers.rst: reset value after reset, write and read
-// back of random values (writable bits only, the rest as documented, registers of units not
-// yet built keep their reset value), byte strobes (only the strobed bytes change), PPROT
-// (unprivileged writes refused with PSLVERR and no effect, the other PPROT bits ignored, reads
-// at any PPROT), read-only registers (PSLVERR on write), W1C through IRQ_TEST and IRQ_STATUS,
-// and unmapped addresses, unaligned ones included (PSLVERR on read and write).
+// back of random values (writable bits only, the rest as documented, timing values above their
+// legal maximum as the maximum, registers of units not yet built keep their reset value), byte
+// strobes (only the strobed bytes change), PPROT (unprivileged writes refused with PSLVERR and
+// no effect, the other PPROT bits ignored, reads at any PPROT), read-only registers (PSLVERR on
+// write), W1C through IRQ_TEST and IRQ_STATUS, and unmapped addresses, unaligned ones included
+// (PSLVERR on read and write).
 class ard_test_regs extends ard_test_base;
 
   function new(ard_env env_h, string test_name, int unsigned test_seed);
@@ -67,7 +68,7 @@ class ard_test_regs extends ard_test_base;
         env.apb.write(rm.regs[i].addr, v, e, strb, (k == 2) ? 7 : 1);
         if (e) fail($sformatf("PSLVERR on a write of %s", rm.regs[i].name));
         for (int b = 0; b < 4; b++) bm[b*8+:8] = {8{strb[b]}};
-        exp = (exp & ~(bm & rm.regs[i].wmask)) | (v & bm & rm.regs[i].wmask);
+        exp = rm.stored_value(i, (exp & ~(bm & rm.regs[i].wmask)) | (v & bm & rm.regs[i].wmask));
         env.apb.check(rm.regs[i].addr, exp, rm.regs[i].rmask, ok, {rm.regs[i].name, " read back"});
       end
       env.apb.write(rm.regs[i].addr, ~exp, e, 4'hf, 0);

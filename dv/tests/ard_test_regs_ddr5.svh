@@ -3,7 +3,8 @@
 // In a DDR5 configuration (TB_CFG.PROTO): the reset value of every DDR5 timing and DDR5
 // address-map register and of every shared register whose server-ddr5 reset the page lists;
 // for every DDR5 register three writes of random values (full, then random byte strobes, the
-// third at PPROT 7) read back as the page's field bits give them, an unprivileged write
+// third at PPROT 7) read back as the page's field bits give them (a DDR5 timing value above
+// its legal maximum as the maximum), an unprivileged write
 // refused with no effect, and the reset value written back; the channel select CTRL.UNIT_CH
 // (field [8]): a per-channel unit register (SCRUB_INTERVAL of the scrub unit) written through
 // channel 1 leaves channel 0's value, and back. In a DDR4 configuration: every DDR5 offset is
@@ -16,6 +17,7 @@ class ard_test_regs_ddr5 extends ard_test_base;
     bit [11:0] addr;
     bit [31:0] reset;
     bit [31:0] wmask;  // field bits (RW); the others read 0
+    bit [31:0] max;    // timing value: a larger one is stored as this maximum
   } reg_t;
 
   // Offsets and fields of the page
@@ -38,26 +40,34 @@ class ard_test_regs_ddr5 extends ard_test_base;
   endfunction
 
   function void add(ref reg_t q[$], input string name, input bit [11:0] addr,
-                    input bit [31:0] reset, input bit [31:0] wmask);
+                    input bit [31:0] reset, input bit [31:0] wmask,
+                    input bit [31:0] max = 32'hffff_ffff);
     reg_t r;
     r.name  = name;
     r.addr  = addr;
     r.reset = reset;
     r.wmask = wmask;
+    r.max   = max;
     q.push_back(r);
   endfunction
 
   function void build_table();
     string       tn[27];
     int unsigned tr[27];
+    int unsigned tm[27];
     bit [31:0]   sel_reset[6];
     tn = '{"CL", "CWL", "RCD", "RP", "RAS", "RC", "RTP", "WR", "CCD_S", "CCD_L", "CCD_L_WR",
            "CCD_S_WR", "WTR_S", "WTR_L", "RTW_EXTRA", "RRD_S", "RRD_L", "FAW", "PPD", "RTR_RD",
            "RTR_WR", "RFC", "RFCSB", "REFSBRD", "REFI", "MRD", "MRW"};
     tr = '{26, 24, 26, 26, 52, 78, 12, 48, 8, 8, 32, 8, 4, 16, 2, 8, 8, 32, 2, 2, 2, 472, 208, 48,
            6240, 23, 8};
+    // Legal maxima (the DDR5 timing engine's page, "Legal ranges"); tRFCsb, tREFSBRD and tREFI
+    // keep the whole field.
+    tm = '{127, 127, 127, 127, 255, 255, 127, 127, 127, 127, 127, 127, 127, 127, 127, 127, 127,
+           255, 127, 127, 127, 2047, 16'hffff, 16'hffff, 16'hffff, 127, 127};
     for (int i = 0; i < 27; i++) begin
-      add(d5_regs, {"D5_TIM_", tn[i]}, A_D5_TIM + 12'(4 * i), 32'(tr[i]), 32'h0000_ffff);
+      add(d5_regs, {"D5_TIM_", tn[i]}, A_D5_TIM + 12'(4 * i), 32'(tr[i]), 32'h0000_ffff,
+          32'(tm[i]));
     end
     add(d5_regs, "D5_TIM_PREAMBLE", 12'hE6C, 32'h3, 32'h3);
     sel_reset = '{
@@ -150,6 +160,7 @@ class ard_test_regs_ddr5 extends ard_test_base;
         if (e) fail($sformatf("PSLVERR on a write of %s", d5_regs[i].name));
         for (int b = 0; b < 4; b++) bm[b*8+:8] = {8{strb[b]}};
         exp = (exp & ~(bm & d5_regs[i].wmask)) | (v & bm & d5_regs[i].wmask);
+        if (exp > d5_regs[i].max) exp = d5_regs[i].max;
         env.apb.check(d5_regs[i].addr, exp, 32'hffff_ffff, ok_bit, {d5_regs[i].name, " read back"});
       end
       env.apb.write(d5_regs[i].addr, ~exp, e, 4'hf, 0);

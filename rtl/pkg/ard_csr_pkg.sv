@@ -1,9 +1,10 @@
 // ard_csr_pkg: the configuration that the register file drives into the controller units, as
 // one struct of per-unit sub-structs, and the status and event inputs that it collects.
-// Function: types only. The register addresses, access types and reset values are defined in
-// ard_regs_map_pkg (generated from nothing: hand-written next to the register file) and in
-// doc/registers.rst. Reset values of the fields give a legal DDR4-3200 setting (see the test
-// plan), so that a unit simulated without APB programming still runs.
+// Function: types, the legal maxima of the timing values and their range check. The register
+// addresses, access types and reset values are defined in ard_regs_map_pkg (generated from
+// nothing: hand-written next to the register file) and in doc/registers.rst. Reset values of
+// the fields give a legal DDR4-3200 setting (see the test plan), so that a unit simulated
+// without APB programming still runs.
 package ard_csr_pkg;
 
   import ard_pkg::*;
@@ -74,6 +75,71 @@ package ard_csr_pkg;
     logic             rd_pre2;   // 2 nCK read preamble
     logic             wr_pre2;   // 2 nCK write preamble
   } tim_cfg_t;
+  // The timing values of tim_cfg_t (cl first), ahead of the two preamble flags.
+  localparam int unsigned NUM_TIM_VALUES = ($bits(tim_cfg_t) - 2) / TIM_W;
+
+  // Legal maxima of the timing values (nCK; the timing engine's page, "Legal ranges"). The
+  // register file stores a larger value as its maximum, so every unit that reads the register
+  // file's copy reads values within them. PL and tREFI have no maximum of their own (the field).
+  localparam logic [TIM_W-1:0] TIM_MAX_SHORT = 16'd63;  // latencies, tRCD, tRP, tWR, tCCD, ...
+  localparam logic [TIM_W-1:0] TIM_MAX_FAW = 16'd127;
+  localparam logic [TIM_W-1:0] TIM_MAX_MID = 16'd255;  // tRAS, tRC, tMOD, tZQCS
+  localparam logic [TIM_W-1:0] TIM_MAX_LONG = 16'd2047;  // tRFC (tRFC2, tRFC4), tXS, tZQCL
+  localparam logic [TIM_W-1:0] TIM_MAX_FIELD = '1;  // PL, tREFI
+
+  localparam tim_cfg_t TIM_CFG_MAX = '{
+      cl: TIM_MAX_SHORT,
+      cwl: TIM_MAX_SHORT,
+      al: TIM_MAX_SHORT,
+      pl: TIM_MAX_FIELD,
+      rcd: TIM_MAX_SHORT,
+      rp: TIM_MAX_SHORT,
+      ras: TIM_MAX_MID,
+      rc: TIM_MAX_MID,
+      rtp: TIM_MAX_SHORT,
+      wr: TIM_MAX_SHORT,
+      ccd_s: TIM_MAX_SHORT,
+      ccd_l: TIM_MAX_SHORT,
+      rrd_s: TIM_MAX_SHORT,
+      rrd_l: TIM_MAX_SHORT,
+      wtr_s: TIM_MAX_SHORT,
+      wtr_l: TIM_MAX_SHORT,
+      faw: TIM_MAX_FAW,
+      rfc: TIM_MAX_LONG,
+      refi: TIM_MAX_FIELD,
+      xp: TIM_MAX_SHORT,
+      xs: TIM_MAX_LONG,
+      mrd: TIM_MAX_SHORT,
+      mod: TIM_MAX_MID,
+      zqcs: TIM_MAX_MID,
+      zqcl: TIM_MAX_LONG,
+      cke: TIM_MAX_SHORT,
+      cksre: TIM_MAX_SHORT,
+      cksrx: TIM_MAX_SHORT,
+      rtr_rd: TIM_MAX_SHORT,
+      rtr_wr: TIM_MAX_SHORT,
+      rtw_extra: TIM_MAX_SHORT,
+      wr_crc_dm: TIM_MAX_SHORT,
+      rd_pre2: 1'b1,
+      wr_pre2: 1'b1
+  };
+
+  // Every timing value of t within its maximum (the contract of the register file's copy).
+  // verilator lint_off UNUSEDSIGNAL
+  // (the preamble flags have no maximum)
+  function automatic bit tim_in_range(input tim_cfg_t t);
+    logic [NUM_TIM_VALUES-1:0][TIM_W-1:0] v;
+    logic [NUM_TIM_VALUES-1:0][TIM_W-1:0] m;
+    bit ok;
+    v  = t[$bits(tim_cfg_t)-1-:NUM_TIM_VALUES*TIM_W];
+    m  = TIM_CFG_MAX[$bits(tim_cfg_t)-1-:NUM_TIM_VALUES*TIM_W];
+    ok = 1'b1;
+    for (int i = 0; i < NUM_TIM_VALUES; i++) begin
+      ok &= (v[i] <= m[i]);
+    end
+    return ok;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // DFI and DRAM mode.
   typedef struct packed {

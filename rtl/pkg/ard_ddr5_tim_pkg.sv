@@ -1,11 +1,12 @@
 // ard_ddr5_tim_pkg: the DDR5 timing register set of one subchannel (server-ddr5) and the test
 // plan's DDR5-3200 timing set.
-// Function: types and constants only; no logic. Every value is in nCK (DRAM clocks, four per
-// controller cycle at DFI 1:4). The timing engine (ard_timing_ddr5), the command integrity
-// monitor's DDR5 rules and the DDR5 device model of the testbench all read this one struct: the
-// engine from the registers, the monitor from its own parity-protected copy, the model from the
-// test's settings. The rules each value constrains are those of the DDR5 standard, named by the
-// field; a field that a unit does not yet use is listed as such on the unit's page.
+// Function: types, constants and the range check of the values (no logic of its own). Every
+// value is in nCK (DRAM clocks, four per controller cycle at DFI 1:4). The timing engine
+// (ard_timing_ddr5), the command integrity monitor's DDR5 rules and the DDR5 device model of
+// the testbench all read this one struct: the engine from the registers, the monitor from its
+// own parity-protected copy, the model from the test's settings. The rules each value
+// constrains are those of the DDR5 standard, named by the field; a field that a unit does not
+// yet use is listed as such on the unit's page.
 package ard_ddr5_tim_pkg;
 
   localparam int unsigned D5_TIM_W = 16;  // width of one timing value (nCK)
@@ -47,6 +48,66 @@ package ard_ddr5_tim_pkg;
     logic                rd_pre2;    // 2 nCK read preamble (adds to the read-to-write gap)
     logic                wr_pre2;    // 2 nCK write preamble (adds to the write-to-read gap)
   } d5_tim_cfg_t;
+  // The timing values of d5_tim_cfg_t (cl first), ahead of the two preamble flags.
+  localparam int unsigned NUM_D5_TIM_VALUES = ($bits(d5_tim_cfg_t) - 2) / D5_TIM_W;
+
+  // Legal maxima of the DDR5 timing values (nCK; the DDR5 timing engine's page, "Legal
+  // ranges"). The register file stores a larger value as its maximum, so every unit that reads
+  // the register file's copy reads values within them. tRFCsb, tREFSBRD and tREFI have no
+  // maximum of their own (the field).
+  localparam logic [D5_TIM_W-1:0] D5_TIM_MAX_SHORT = 16'd127;  // latencies, tRCD, tWR, ...
+  localparam logic [D5_TIM_W-1:0] D5_TIM_MAX_MID = 16'd255;  // tRAS, tRC, tFAW
+  localparam logic [D5_TIM_W-1:0] D5_TIM_MAX_LONG = 16'd2047;  // tRFC
+  localparam logic [D5_TIM_W-1:0] D5_TIM_MAX_FIELD = '1;  // tRFCsb, tREFSBRD, tREFI
+
+  localparam d5_tim_cfg_t D5_TIM_CFG_MAX = '{
+      cl: D5_TIM_MAX_SHORT,
+      cwl: D5_TIM_MAX_SHORT,
+      rcd: D5_TIM_MAX_SHORT,
+      rp: D5_TIM_MAX_SHORT,
+      ras: D5_TIM_MAX_MID,
+      rc: D5_TIM_MAX_MID,
+      rtp: D5_TIM_MAX_SHORT,
+      wr: D5_TIM_MAX_SHORT,
+      ccd_s: D5_TIM_MAX_SHORT,
+      ccd_l: D5_TIM_MAX_SHORT,
+      ccd_l_wr: D5_TIM_MAX_SHORT,
+      ccd_s_wr: D5_TIM_MAX_SHORT,
+      wtr_s: D5_TIM_MAX_SHORT,
+      wtr_l: D5_TIM_MAX_SHORT,
+      rtw_extra: D5_TIM_MAX_SHORT,
+      rrd_s: D5_TIM_MAX_SHORT,
+      rrd_l: D5_TIM_MAX_SHORT,
+      faw: D5_TIM_MAX_MID,
+      ppd: D5_TIM_MAX_SHORT,
+      rtr_rd: D5_TIM_MAX_SHORT,
+      rtr_wr: D5_TIM_MAX_SHORT,
+      rfc: D5_TIM_MAX_LONG,
+      rfcsb: D5_TIM_MAX_FIELD,
+      refsbrd: D5_TIM_MAX_FIELD,
+      refi: D5_TIM_MAX_FIELD,
+      mrd: D5_TIM_MAX_SHORT,
+      mrw: D5_TIM_MAX_SHORT,
+      rd_pre2: 1'b1,
+      wr_pre2: 1'b1
+  };
+
+  // Every timing value of t within its maximum (the contract of the register file's copy).
+  // verilator lint_off UNUSEDSIGNAL
+  // (the preamble flags have no maximum)
+  function automatic bit d5_tim_in_range(input d5_tim_cfg_t t);
+    logic [NUM_D5_TIM_VALUES-1:0][D5_TIM_W-1:0] v;
+    logic [NUM_D5_TIM_VALUES-1:0][D5_TIM_W-1:0] m;
+    bit ok;
+    v  = t[$bits(d5_tim_cfg_t)-1-:NUM_D5_TIM_VALUES*D5_TIM_W];
+    m  = D5_TIM_CFG_MAX[$bits(d5_tim_cfg_t)-1-:NUM_D5_TIM_VALUES*D5_TIM_W];
+    ok = 1'b1;
+    for (int i = 0; i < NUM_D5_TIM_VALUES; i++) begin
+      ok &= (v[i] <= m[i]);
+    end
+    return ok;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Rank-level command classes answered per rank by the DDR5 timing engine (ard_timing_ddr5).
   typedef enum logic [1:0] {

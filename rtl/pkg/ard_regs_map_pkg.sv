@@ -231,6 +231,48 @@ package ard_regs_map_pkg;
     return in_range(addr, REG_D5_TIM_BASE, REG_D5_TIM_LAST);
   endfunction
 
+  // A timing value stored as at most its legal maximum (never wrapped).
+  function automatic logic [TIM_W-1:0] sat_max(input logic [TIM_W-1:0] value,
+                                               input logic [TIM_W-1:0] max);
+    return (value > max) ? max : value;
+  endfunction
+
+  // Read-queue reservations of SCHED_CTRL ([23:20] RMW, [27:24] scrub reads): each at least 1,
+  // and together at most the read queue's entries less one, so that a port read always finds
+  // an entry of an empty queue (ard_rdq admits a port read while its free entries exceed the
+  // reservations left). A write beyond that keeps the RMW field up to the limit less one and
+  // gives the scrub field what is left.
+  localparam int unsigned RSV_W = 4;
+  typedef logic [RSV_W-1:0] rsv_t;
+  localparam rsv_t RSV_MIN = rsv_t'(1);
+
+  // verilator lint_off UNUSEDSIGNAL
+  // (only the read-queue depth of the configuration decides)
+  function automatic int unsigned rsv_sum_max(input cfg_t cfg);
+    return cfg.RDQ_DEPTH - 1;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic rsv_t rsv_clamp(input rsv_t value, input int unsigned hi);
+    rsv_t top;
+    top = (hi < (1 << RSV_W) - 1) ? rsv_t'(hi) : '1;
+    return (value < RSV_MIN) ? RSV_MIN : ((value > top) ? top : value);
+  endfunction
+
+  // The limits that cfg_write keeps in every stored configuration: timing values within their
+  // maxima (tRFC2 and tRFC4 within tRFC's), read-queue reservations within theirs.
+  // verilator lint_off UNUSEDSIGNAL
+  // (only the timing values, tRFC2, tRFC4 and the reservations are checked)
+  function automatic bit cfg_limits_ok(input cfg_t cfg, input csr_cfg_t c);
+    bit ok;
+    ok = tim_in_range(c.tim) && d5_tim_in_range(c.d5_tim);
+    ok &= (c.refr.rfc2 <= TIM_MAX_LONG) && (c.refr.rfc4 <= TIM_MAX_LONG);
+    ok &= (c.sched.rsv_rmw >= RSV_MIN) && (c.sched.rsv_scrub >= RSV_MIN);
+    ok &= (int'(c.sched.rsv_rmw) + int'(c.sched.rsv_scrub)) <= int'(rsv_sum_max(cfg));
+    return ok;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Word index of addr relative to base.
   function automatic int unsigned word_of(input reg_addr_t addr, input reg_addr_t base);
     reg_addr_t offs;
@@ -506,18 +548,26 @@ package ard_regs_map_pkg;
     return v;
   endfunction
 
-  // Write of one configuration register: the word is merged under the byte strobes and its
-  // fields are stored; bits without a field are ignored.
-  function automatic csr_cfg_t cfg_write(input csr_cfg_t c_in, input reg_addr_t addr,
-                                         input reg_data_t wdata, input reg_strb_t strb);
+  // Write of one configuration register of configuration cfg: the word is merged under the
+  // byte strobes and its fields are stored; bits without a field are ignored. A timing value
+  // above its legal maximum (TIM_CFG_MAX, D5_TIM_CFG_MAX; tRFC2 and tRFC4 of REF_RFC take
+  // tRFC's) is stored as the maximum, and the read-queue reservations within their limits
+  // (rsv_clamp), so that every unit reads the register file's copy within range.
+  function automatic csr_cfg_t cfg_write(input cfg_t cfg, input csr_cfg_t c_in,
+                                         input reg_addr_t addr, input reg_data_t wdata,
+                                         input reg_strb_t strb);
     csr_cfg_t c;
     reg_data_t v;
     logic [NUM_TIM-1:0][TIM_W-1:0] tim;
     logic [NUM_D5_TIM-1:0][D5_TIM_W-1:0] d5_tim;
-    c      = c_in;
-    v      = merge_strb(cfg_read(c_in, addr), wdata, strb);
-    tim    = c.tim[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W];
-    d5_tim = c.d5_tim[$bits(d5_tim_cfg_t)-1-:D5_TIM_VALUES_W];
+    logic [NUM_TIM-1:0][TIM_W-1:0] tim_max;
+    logic [NUM_D5_TIM-1:0][D5_TIM_W-1:0] d5_tim_max;
+    c          = c_in;
+    v          = merge_strb(cfg_read(c_in, addr), wdata, strb);
+    tim        = c.tim[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W];
+    d5_tim     = c.d5_tim[$bits(d5_tim_cfg_t)-1-:D5_TIM_VALUES_W];
+    tim_max    = TIM_CFG_MAX[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W];
+    d5_tim_max = D5_TIM_CFG_MAX[$bits(d5_tim_cfg_t)-1-:D5_TIM_VALUES_W];
     if (in_range(addr, REG_AMAP_SEL_BASE, REG_AMAP_SEL_BASE + 12'h18)) begin
       for (int k = 0; k < AMAP_SEL_PER_REG; k++) begin
         int unsigned bit_idx;
@@ -527,13 +577,15 @@ package ard_regs_map_pkg;
         end
       end
     end else if (in_range(addr, REG_TIM_BASE, REG_TIM_LAST)) begin
-      tim[NUM_TIM-1-word_of(addr, REG_TIM_BASE)] = v[TIM_W-1:0];
+      tim[NUM_TIM-1-word_of(addr, REG_TIM_BASE)] =
+          sat_max(v[TIM_W-1:0], tim_max[NUM_TIM-1-word_of(addr, REG_TIM_BASE)]);
       c.tim[$bits(tim_cfg_t)-1-:NUM_TIM*TIM_W] = tim;
     end else if (in_range(addr, REG_QOS_CREDIT_BASE, REG_QOS_CREDIT_LAST)) begin
       c.qos.credit_rate[word_of(addr, REG_QOS_CREDIT_BASE)] = v[7:0];
       c.qos.credit_max[word_of(addr, REG_QOS_CREDIT_BASE)]  = v[27:16];
     end else if (in_range(addr, REG_D5_TIM_BASE, REG_D5_TIM_PREAMBLE - reg_addr_t'(4))) begin
-      d5_tim[NUM_D5_TIM-1-word_of(addr, REG_D5_TIM_BASE)] = v[D5_TIM_W-1:0];
+      d5_tim[NUM_D5_TIM-1-word_of(addr, REG_D5_TIM_BASE)] =
+          sat_max(v[D5_TIM_W-1:0], d5_tim_max[NUM_D5_TIM-1-word_of(addr, REG_D5_TIM_BASE)]);
       c.d5_tim[$bits(d5_tim_cfg_t)-1-:D5_TIM_VALUES_W] = d5_tim;
     end else if (in_range(addr, REG_D5_AMAP_BASE, REG_D5_AMAP_SEL_LAST)) begin
       for (int k = 0; k < AMAP_SEL_PER_REG; k++) begin
@@ -576,8 +628,8 @@ package ard_regs_map_pkg;
           c.sched.starve_cap    = v[11:0];
           c.sched.page_policy   = page_policy_e'(v[13:12]);
           c.sched.page_hist_thr = v[19:16];
-          c.sched.rsv_rmw       = v[23:20];
-          c.sched.rsv_scrub     = v[27:24];
+          c.sched.rsv_rmw       = rsv_clamp(v[23:20], rsv_sum_max(cfg) - 1);
+          c.sched.rsv_scrub     = rsv_clamp(v[27:24], rsv_sum_max(cfg) - int'(c.sched.rsv_rmw));
         end
         REG_SCHED_RETIRE: begin
           c.sched.wr_retire_dly = v[11:0];
@@ -613,8 +665,8 @@ package ard_regs_map_pkg;
         REG_REF_PD_IDLE:     c.refr.pd_idle = v[15:0];
         REG_REF_SR_IDLE:     c.refr.sr_idle = v[23:0];
         REG_REF_RFC: begin
-          c.refr.rfc2 = v[15:0];
-          c.refr.rfc4 = v[31:16];
+          c.refr.rfc2 = sat_max(v[15:0], TIM_MAX_LONG);
+          c.refr.rfc4 = sat_max(v[31:16], TIM_MAX_LONG);
         end
         REG_REF_LP: begin
           c.refr.lp_wakeup_pd = v[3:0];

@@ -3,13 +3,16 @@
 // access rules (PSLVERR and no effect on an unmapped or unaligned address, on a write to a
 // read-only register and on an unprivileged write), updates the configuration struct, the
 // control, interrupt-status (W1C, set by events with priority) and interrupt-enable registers,
-// and returns read data and error as one response pulse. Registers owned by a unit (status,
-// commands, logs) are read from the unit's read multiplexer through o_ureg_addr / i_ureg_rdata
-// and written by the unit from the write stream: every accepted write is sent on o_reg_wr_*.
-// With more than one channel, CTRL.UNIT_CH names the channel whose unit registers (command
-// monitor, refresh manager, scrub unit) an access reaches: o_ureg_ch selects the read data and
-// o_reg_wr_ch_valid carries a write of such a register to that channel only (every other write
-// goes to every channel). The server-ddr5 configuration registers exist at PROTO_DDR5 only.
+// and returns read data and error as one response pulse. Timing values above their legal
+// maximum are stored as the maximum, the read-queue reservations within their limits
+// (ard_regs_map_pkg::cfg_write): every unit reads them so, and a read returns them so.
+// Registers owned by a unit (status, commands, logs) are read from the unit's read multiplexer
+// through o_ureg_addr / i_ureg_rdata and written by the unit from the write stream: every
+// accepted write is sent on o_reg_wr_*. With more than one channel, CTRL.UNIT_CH names the
+// channel whose unit registers (command monitor, refresh manager, scrub unit) an access
+// reaches: o_ureg_ch selects the read data and o_reg_wr_ch_valid carries a write of such a
+// register to that channel only (every other write goes to every channel). The server-ddr5
+// configuration registers exist at PROTO_DDR5 only.
 // Latency: request pulse to response pulse 2 cycles (decode register, then access and
 // response register). o_irq is registered.
 // Handshakes: one request at a time (the APB slave waits for the response); no backpressure.
@@ -138,7 +141,7 @@ module ard_regfile
   always_comb begin
     cfg_nxt = cfg_r;
     if (wr_ok && dec_cfg_r) begin
-      cfg_nxt = cfg_write(cfg_r, dec_addr_r, dec_wdata_r, dec_strb_r);
+      cfg_nxt = cfg_write(CFG, cfg_r, dec_addr_r, dec_wdata_r, dec_strb_r);
     end
     // The server-ddr5 fields are constants of the DDR4 configurations (no flops).
     if (!HAS_D5) begin
@@ -349,6 +352,11 @@ module ard_regfile
     $error("ard_regfile: unsupported configuration");
   end
 
+  // The reset values keep the limits that cfg_write applies to every write.
+  if (!cfg_limits_ok(CFG, CFG_RESET)) begin : g_reset_limits_check
+    $error("ard_regfile: a reset value outside the limits of its register");
+  end
+
   // Every register address is owned by at most one unit, and no unit claims a register of the
   // register file itself.
   function automatic bit unit_map_ok();
@@ -395,6 +403,10 @@ module ard_regfile
       o_reg_wr_ch_valid
   ))
   else $error("ard_regfile: a unit-register write of a channel reached more than one channel");
+  // The stored copy that every unit reads keeps the limits of cfg_write.
+  a_cfg_limits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_limits_ok(CFG, cfg_r))
+  else $error("ard_regfile: a stored value outside the limits of its register");
   a_irq_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq |-> $past(
       |(irq_status_r & irq_enable_r)
