@@ -159,7 +159,11 @@ Delay conventions and decisions
 Legal ranges
 ============
 
-Values above the maximum are saturated to the maximum, never wrapped (nCK):
+Values above the maximum are saturated to the maximum, never wrapped (nCK). The register file
+saturates them once, when a register is written (``doc/registers.rst``, "DRAM timing"; REF_RFC's
+tRFC2 and tRFC4 at rfc's maximum), so the engine, the scheduler and the refresh manager read the
+same values; the engine asserts that every value it receives is within its maximum
+(``ard_timing_cfg``, ``a_tim_in_range``). pl and refi have no maximum below the 16-bit field.
 
 ==========================================================================  =========
 register                                                                    maximum

@@ -145,7 +145,11 @@ Delay conventions and decisions
 Legal ranges
 ============
 
-Values above the maximum are saturated to the maximum (nCK). The counter widths hold every
+Values above the maximum are saturated to the maximum, never wrapped (nCK). The register file
+saturates them once, when a register is written (``doc/registers.rst``, "DDR5 timing"), so the
+engine and the scheduler read the same values; the engine asserts that every value it receives
+is within its maximum (``ard_timing_ddr5_cfg``, ``a_tim_in_range``). rfcsb, refsbrd and refi
+have no maximum below the 16-bit field. The counter widths hold every
 derived delay of the maxima without saturation (checked at elaboration): 9 bits per bank
 counter (largest CWL + 8 + tWR + tRP = 389), 9 bits per bank-group and rank column or ACT
 counter (largest read to write, 266), 12 bits for the busy and MRW counters.

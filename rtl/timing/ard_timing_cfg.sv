@@ -1,9 +1,9 @@
 // ard_timing_cfg: derived delay set of the timing engine.
-// Function: saturates every timing register to its legal maximum (see the timing engine's
-// unit page) and forms the command-to-command delays in nCK that the counters load: CAS
-// latencies, write recovery, turnarounds, rank switches and the write-CRC burst. The CA
-// parity latency PL delays every command inside the device by the same amount and so cancels
-// in every command-to-command delay; it is not used here.
+// Function: forms the command-to-command delays in nCK that the counters load from the timing
+// registers, which the register file keeps within their legal maxima (the timing engine's unit
+// page; asserted here): CAS latencies, write recovery, turnarounds, rank switches and the
+// write-CRC burst. The CA parity latency PL delays every command inside the device by the same
+// amount and so cancels in every command-to-command delay; it is not used here.
 // Latency: one cycle (registered); the registers are expected to change only while no command
 // is issued.
 // Handshakes: none.
@@ -30,22 +30,14 @@ module ard_timing_cfg
     $error("ard_timing_cfg: unsupported configuration");
   end
 
-  // Intermediate width: wide enough for every sum of saturated values.
+  // Intermediate width: wide enough for every sum of values within their maxima (the largest,
+  // 2047 nCK, fits in 11 bits).
   localparam int unsigned SUM_W = RANK_CNT_W;
   typedef logic [SUM_W-1:0] sum_t;
 
-  // Legal maxima of the timing registers (nCK).
-  localparam sum_t MAX_SHORT = sum_t'(63);  // latencies, tRCD, tRP, tWR, tCCD, tRRD, tWTR, ...
-  localparam sum_t MAX_FAW = sum_t'(127);
-  localparam sum_t MAX_MID = sum_t'(255);  // tRAS, tRC, tMOD, tZQCS
-  localparam sum_t MAX_LONG = sum_t'(2047);  // tRFC, tXS, tZQCL
   localparam sum_t BURST_NCK = sum_t'(BURST_BEATS / 2);  // 4 nCK of one BL8 burst
   localparam sum_t MIN_COL_GAP = sum_t'(BURST_BEATS / 2);  // data bus: one burst per 4 nCK
   localparam sum_t RTW_BUS_GAP = sum_t'(2);  // read-to-write bus turnaround (nCK)
-
-  function automatic sum_t sat(input logic [TIM_W-1:0] value, input sum_t max);
-    return (value > TIM_W'(max)) ? max : sum_t'(value);
-  endfunction
 
   // Conversions to the counter widths, saturating (the legal maxima keep every value below the
   // top of its width; the saturation only guards against a wrap).
@@ -64,7 +56,7 @@ module ard_timing_cfg
     return (value < min) ? min : value;
   endfunction
 
-  // Saturated registers
+  // Registers at the intermediate width
   sum_t cl;
   sum_t cwl;
   sum_t al;
@@ -100,36 +92,36 @@ module ard_timing_cfg
   sum_t wr_pre;  // one more nCK for a 2 nCK write preamble
 
   always_comb begin
-    cl        = sat(i_tim.cl, MAX_SHORT);
-    cwl       = sat(i_tim.cwl, MAX_SHORT);
-    al        = sat(i_tim.al, MAX_SHORT);
-    rcd       = sat(i_tim.rcd, MAX_SHORT);
-    rp        = sat(i_tim.rp, MAX_SHORT);
-    ras       = sat(i_tim.ras, MAX_MID);
-    rc        = sat(i_tim.rc, MAX_MID);
-    rtp       = sat(i_tim.rtp, MAX_SHORT);
-    wr        = sat(i_tim.wr, MAX_SHORT);
-    ccd_s     = sat(i_tim.ccd_s, MAX_SHORT);
-    ccd_l     = sat(i_tim.ccd_l, MAX_SHORT);
-    rrd_s     = sat(i_tim.rrd_s, MAX_SHORT);
-    rrd_l     = sat(i_tim.rrd_l, MAX_SHORT);
-    wtr_s     = sat(i_tim.wtr_s, MAX_SHORT);
-    wtr_l     = sat(i_tim.wtr_l, MAX_SHORT);
-    faw       = sat(i_tim.faw, MAX_FAW);
-    rfc       = sat(i_tim.rfc, MAX_LONG);
-    xp        = sat(i_tim.xp, MAX_SHORT);
-    xs        = sat(i_tim.xs, MAX_LONG);
-    mrd       = sat(i_tim.mrd, MAX_SHORT);
-    mod       = sat(i_tim.mod, MAX_MID);
-    zqcs      = sat(i_tim.zqcs, MAX_MID);
-    zqcl      = sat(i_tim.zqcl, MAX_LONG);
-    cke       = sat(i_tim.cke, MAX_SHORT);
-    cksre     = sat(i_tim.cksre, MAX_SHORT);
-    cksrx     = sat(i_tim.cksrx, MAX_SHORT);
-    rtr_rd    = sat(i_tim.rtr_rd, MAX_SHORT);
-    rtr_wr    = sat(i_tim.rtr_wr, MAX_SHORT);
-    rtw_extra = sat(i_tim.rtw_extra, MAX_SHORT);
-    wr_crc_dm = i_wr_crc_en ? sat(i_tim.wr_crc_dm, MAX_SHORT) : '0;
+    cl        = sum_t'(i_tim.cl);
+    cwl       = sum_t'(i_tim.cwl);
+    al        = sum_t'(i_tim.al);
+    rcd       = sum_t'(i_tim.rcd);
+    rp        = sum_t'(i_tim.rp);
+    ras       = sum_t'(i_tim.ras);
+    rc        = sum_t'(i_tim.rc);
+    rtp       = sum_t'(i_tim.rtp);
+    wr        = sum_t'(i_tim.wr);
+    ccd_s     = sum_t'(i_tim.ccd_s);
+    ccd_l     = sum_t'(i_tim.ccd_l);
+    rrd_s     = sum_t'(i_tim.rrd_s);
+    rrd_l     = sum_t'(i_tim.rrd_l);
+    wtr_s     = sum_t'(i_tim.wtr_s);
+    wtr_l     = sum_t'(i_tim.wtr_l);
+    faw       = sum_t'(i_tim.faw);
+    rfc       = sum_t'(i_tim.rfc);
+    xp        = sum_t'(i_tim.xp);
+    xs        = sum_t'(i_tim.xs);
+    mrd       = sum_t'(i_tim.mrd);
+    mod       = sum_t'(i_tim.mod);
+    zqcs      = sum_t'(i_tim.zqcs);
+    zqcl      = sum_t'(i_tim.zqcl);
+    cke       = sum_t'(i_tim.cke);
+    cksre     = sum_t'(i_tim.cksre);
+    cksrx     = sum_t'(i_tim.cksrx);
+    rtr_rd    = sum_t'(i_tim.rtr_rd);
+    rtr_wr    = sum_t'(i_tim.rtr_wr);
+    rtw_extra = sum_t'(i_tim.rtw_extra);
+    wr_crc_dm = i_wr_crc_en ? sum_t'(i_tim.wr_crc_dm) : '0;
     crc_nck   = i_wr_crc_en ? sum_t'(1) : '0;
     rd_pre    = i_tim.rd_pre2 ? sum_t'(1) : '0;
     wr_pre    = i_tim.wr_pre2 ? sum_t'(1) : '0;
@@ -228,5 +220,13 @@ module ard_timing_cfg
   end
 
   assign o_dly = dly_r;
+
+`ifndef SYNTHESIS
+  // The register file stores every timing value as at most its legal maximum; the delays and
+  // counter widths above rely on it.
+  a_tim_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tim_in_range(i_tim))
+  else $error("ard_timing_cfg: a timing register above its legal maximum");
+`endif
 
 endmodule

@@ -1,6 +1,7 @@
 // ard_timing_ddr5_cfg: derived delay set of the DDR5 timing engine (one subchannel).
-// Function: saturates every DDR5 timing register to its legal maximum (the unit page's table)
-// and forms the command-to-command delays in nCK that the counters load: write recovery,
+// Function: forms the command-to-command delays in nCK that the counters load from the DDR5
+// timing registers, which the register file keeps within their legal maxima (the unit page's
+// table; asserted here): write recovery,
 // auto-precharge, write-to-read and read-to-write turnarounds from CL, CWL, the BL16 burst
 // (8 nCK) and the preambles, and the rank switches. Every delay counts from the first cycle of
 // a two-cycle command.
@@ -23,14 +24,13 @@ module ard_timing_ddr5_cfg
   output d5_tdly_t    o_dly
 );
 
-  // Intermediate width: wide enough for every sum of saturated values.
+  // Intermediate width: wide enough for every sum of values within their maxima.
   localparam int unsigned SUM_W = D5_RANK_CNT_W;
   typedef logic [SUM_W-1:0] sum_t;
 
-  // Legal maxima of the timing registers (nCK).
-  localparam sum_t MAX_SHORT = sum_t'(127);  // latencies, tRCD, tRP, tWR, tCCD, tWTR, tMRD...
-  localparam sum_t MAX_MID = sum_t'(255);  // tRAS, tRC, tFAW
-  localparam sum_t MAX_LONG = sum_t'(2047);  // tRFC
+  // Legal maxima of the timing registers (nCK), for the width check below.
+  localparam sum_t MAX_SHORT = sum_t'(D5_TIM_MAX_SHORT);  // latencies, tRCD, tRP, tWR, ...
+  localparam sum_t MAX_MID = sum_t'(D5_TIM_MAX_MID);  // tRAS, tRC, tFAW
   localparam sum_t BURST_NCK = sum_t'(D5_BURST_NCK);  // one BL16 burst: 8 nCK
   localparam sum_t MIN_COL_GAP = sum_t'(D5_BURST_NCK);  // data bus: one burst per 8 nCK
   localparam sum_t RTW_BUS_GAP = sum_t'(2);  // read-to-write bus turnaround (nCK)
@@ -43,10 +43,6 @@ module ard_timing_ddr5_cfg
       (MAX_MID > GRP_DLY_MAX)) begin : g_width_check
     $error("ard_timing_ddr5_cfg: a derived delay of the legal maxima exceeds its counter width");
   end
-
-  function automatic sum_t sat(input logic [D5_TIM_W-1:0] value, input sum_t max);
-    return (value > D5_TIM_W'(max)) ? max : sum_t'(value);
-  endfunction
 
   // Conversions to the counter widths, saturating (the legal maxima keep every value below the
   // top of its width, see the check above; the saturation only guards against a wrap).
@@ -66,7 +62,7 @@ module ard_timing_ddr5_cfg
     return (a > b) ? a : b;
   endfunction
 
-  // Saturated registers
+  // Registers at the intermediate width
   sum_t cl;
   sum_t cwl;
   sum_t rcd;
@@ -95,30 +91,30 @@ module ard_timing_ddr5_cfg
   sum_t wr_pre;  // one more nCK for a 2 nCK write preamble
 
   always_comb begin
-    cl        = sat(i_tim.cl, MAX_SHORT);
-    cwl       = sat(i_tim.cwl, MAX_SHORT);
-    rcd       = sat(i_tim.rcd, MAX_SHORT);
-    rp        = sat(i_tim.rp, MAX_SHORT);
-    ras       = sat(i_tim.ras, MAX_MID);
-    rc        = sat(i_tim.rc, MAX_MID);
-    rtp       = sat(i_tim.rtp, MAX_SHORT);
-    wr        = sat(i_tim.wr, MAX_SHORT);
-    ccd_s     = sat(i_tim.ccd_s, MAX_SHORT);
-    ccd_l     = sat(i_tim.ccd_l, MAX_SHORT);
-    ccd_l_wr  = sat(i_tim.ccd_l_wr, MAX_SHORT);
-    ccd_s_wr  = sat(i_tim.ccd_s_wr, MAX_SHORT);
-    wtr_s     = sat(i_tim.wtr_s, MAX_SHORT);
-    wtr_l     = sat(i_tim.wtr_l, MAX_SHORT);
-    rtw_extra = sat(i_tim.rtw_extra, MAX_SHORT);
-    rrd_s     = sat(i_tim.rrd_s, MAX_SHORT);
-    rrd_l     = sat(i_tim.rrd_l, MAX_SHORT);
-    faw       = sat(i_tim.faw, MAX_MID);
-    ppd       = sat(i_tim.ppd, MAX_SHORT);
-    rtr_rd    = sat(i_tim.rtr_rd, MAX_SHORT);
-    rtr_wr    = sat(i_tim.rtr_wr, MAX_SHORT);
-    rfc       = sat(i_tim.rfc, MAX_LONG);
-    mrd       = sat(i_tim.mrd, MAX_SHORT);
-    mrw       = sat(i_tim.mrw, MAX_SHORT);
+    cl        = sum_t'(i_tim.cl);
+    cwl       = sum_t'(i_tim.cwl);
+    rcd       = sum_t'(i_tim.rcd);
+    rp        = sum_t'(i_tim.rp);
+    ras       = sum_t'(i_tim.ras);
+    rc        = sum_t'(i_tim.rc);
+    rtp       = sum_t'(i_tim.rtp);
+    wr        = sum_t'(i_tim.wr);
+    ccd_s     = sum_t'(i_tim.ccd_s);
+    ccd_l     = sum_t'(i_tim.ccd_l);
+    ccd_l_wr  = sum_t'(i_tim.ccd_l_wr);
+    ccd_s_wr  = sum_t'(i_tim.ccd_s_wr);
+    wtr_s     = sum_t'(i_tim.wtr_s);
+    wtr_l     = sum_t'(i_tim.wtr_l);
+    rtw_extra = sum_t'(i_tim.rtw_extra);
+    rrd_s     = sum_t'(i_tim.rrd_s);
+    rrd_l     = sum_t'(i_tim.rrd_l);
+    faw       = sum_t'(i_tim.faw);
+    ppd       = sum_t'(i_tim.ppd);
+    rtr_rd    = sum_t'(i_tim.rtr_rd);
+    rtr_wr    = sum_t'(i_tim.rtr_wr);
+    rfc       = sum_t'(i_tim.rfc);
+    mrd       = sum_t'(i_tim.mrd);
+    mrw       = sum_t'(i_tim.mrw);
     rd_pre    = i_tim.rd_pre2 ? sum_t'(1) : '0;
     wr_pre    = i_tim.wr_pre2 ? sum_t'(1) : '0;
   end
@@ -203,5 +199,13 @@ module ard_timing_ddr5_cfg
   end
 
   assign o_dly = dly_r;
+
+`ifndef SYNTHESIS
+  // The register file stores every timing value as at most its legal maximum; the delays and
+  // counter widths above rely on it.
+  a_tim_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d5_tim_in_range(i_tim))
+  else $error("ard_timing_ddr5_cfg: a timing register above its legal maximum");
+`endif
 
 endmodule
