@@ -174,6 +174,11 @@ Weaknesses found by reasoning
   write was answered OKAY when posted, the error log keeps no address for it and the line's
   real location keeps its old data; only ``unit.dpath5`` reaches the check (no legal traffic or
   injection produces it at the top level) (``doc/units/dpath_ddr5.rst``).
+* server-ddr5 diagnostic injection with the address match: INJ_ADDR holds bits [30:0] of the
+  controller line address, so the subchannel bit [31] is not stored, and each subchannel's write
+  stage compares rank, bank group, bank and column only (the DDR5 column command carries no row)
+  and arms ``once`` by itself: a write of each subchannel can be hit (``doc/units/dpath_ddr5.rst``,
+  "Diagnostic injection"). Not tested.
 * The DDR5 read data enable exists twice: ``ard_channel_ddr5_dfi`` in the channel and
   ``ard_rdret_rden_ddr5``, which only ``unit.wrrd5`` uses.
 * The DDR5 CA pin assignments (``ard_ddr5_cmd_pkg`` and the DFI agent's DDR5 decoder) come from

@@ -694,14 +694,16 @@ ECC, refresh, injection (ecc, refr, inject)
 
 Injection kinds (INJ_CTRL[7:4]) are defined by the units that inject: write data symbol of a
 pin (0: pattern bit *b* flips beat *b* of pin ``pin``), of a device (1: every pin of device
-``device``), folded address (2: pattern XORed onto address byte ``pin[1:0]`` before the
-encoder), CA parity (3, command monitor), write CRC (4: pattern XORed onto the CRC of device
-``device``), write-buffer bits (5: pattern XORed onto data byte ``pin`` of the row written, after
-its SEC-DED check bits: one bit set gives a corrected error, two a double error), W-channel
-parity at a port (6: the W beat is taken as having a parity error at port ``device``), monitor
-rule (7, command monitor), timing-copy parity (8, command monitor), DDR5 read capture order (9,
-server-ddr5 only: the read capture of subchannel ``device`` keeps half 0 of an eligible read
-from the syndrome unit, whose half 1 then arrives alone, a capture order fault; the read is
+``device``), folded address (2: pattern XORed onto address byte ``pin[1:0]`` before the encoder; at
+server-ddr5 ``pin[6]`` names the codeword that kinds 0, 1 and 2 hit, 0 beats 0-7 and 1 beats 8-15,
+and ``pin[5:0]`` the pin of kind 0, 0..31 DQ and 32..39 CB0..CB7), CA parity (3, command monitor),
+write CRC (4: pattern XORed onto the CRC of device ``device``), write-buffer bits (5: pattern XORed
+onto data byte ``pin`` of the row written, after its SEC-DED check bits: one bit set gives a
+corrected error, two a double error), W-channel parity at a port (6: the W beat is taken as having a
+parity error at port ``device``), monitor rule (7, command monitor), timing-copy parity (8, command
+monitor), DDR5 read capture order (9, server-ddr5 only: the read capture of subchannel ``device``
+keeps half 0 of an eligible read from the syndrome unit, whose half 1 then arrives alone, a capture
+order fault; the read is
 handled like one with a missing read-data valid: retried, SLVERR after ``retry_max`` retries,
 fault source 8 rd_valid; every read of that subchannel is eligible, ``addr_match`` does not
 apply; see ``doc/units/dpath_ddr5.rst``, "Read capture"). For kinds 0, 1, 2, 4, 5, 6 and 9,

@@ -128,13 +128,14 @@ Diagnostic injection
 
 The DDR4 write path's hook (doc/units/wrpath.rst, "Diagnostic injection") with its arming rules
 (``en``, ``skip``, ``once``) on the write-buffer read, kinds 0 (pin: ``pattern[b]`` onto beat *b*
-of pin ``pin`` of the injected codeword, pins 0..31 data, 32..39 CB0..CB7), 1 (device: every pin
-of x4 device ``device``, 0..9) and 2 (folded address byte ``pin[1:0]`` of the injected codeword;
-bit 31, the half index, cannot be hit; no effect with folding off). The 8-bit pattern is one
-codeword's 8 beats; ``i_inject_half`` selects the codeword (a field that the server-ddr5
-register map must add). With ``addr_match`` the rank, bank group, bank and column of the
-command must match ``addr`` (the DDR5 column command carries no row). Kind 4 (write CRC) has no
-effect: DDR5 write CRC is not built.
+of pin ``pin[5:0]`` of the injected codeword, pins 0..31 data, 32..39 CB0..CB7), 1 (device:
+every pin of x4 device ``device``, 0..9) and 2 (folded address byte ``pin[1:0]`` of the injected
+codeword; bit 31, the half index, cannot be hit; no effect with folding off). The 8-bit pattern
+is one codeword's 8 beats; ``i_inject_half`` selects the codeword (``INJ_CTRL.pin[6]``, from
+``ard_wrpath``), which is why the pin compare takes only the index bits ``pin[5:0]``. With
+``addr_match`` the rank, bank group, bank and column of the command must match ``addr`` (the
+DDR5 column command carries no row). Kind 4 (write CRC) has no effect: DDR5 write CRC is not
+built.
 
 Read capture (``ard_rdret_cap_ddr5``)
 =====================================

@@ -243,7 +243,8 @@ Connections of the stage:
 * Settings: ``i_dfi.tphy_wrlat`` (12..72 phases), ``i_ecc.addr_fold_en``, ``i_inject`` with its
   ``addr`` converted to the fold layout (``addr_match`` compares rank, bank group, bank and
   column). The codeword that a pin, device or address injection hits is ``i_inject.pin[6]``
-  (pins are 0..39, so bit 6 is free in every kind): 0 beats 0-7, 1 beats 8-15.
+  (pins are 0..39, so bit 6 is free in every kind): 0 beats 0-7, 1 beats 8-15; the pin of kind
+  0 is ``i_inject.pin[5:0]``.
 
 DDR5 write CRC is not in this release: ``i_dfi.wr_crc_en`` is not read at DDR5, no CRC beats are
 sent, injection kind 4 has no effect, and the CRC burst length of the timing engine does not

@@ -84,6 +84,13 @@ module ard_wrpath_wdata_ddr5
   localparam int unsigned MIN_LAT = PIPE_CYC * 3;  // 12: R = c for lat/4 = 3
   localparam int unsigned MAX_WRLAT = 72;  // lat/4 - 3 <= 15 for ph = 3
   localparam check_mask_t POISON_DELTA = enc_addr_complement(NUM_DQ);
+  // i_inject.pin: the pin index in its low PIN_IDX_W bits (pins 0..NUM_PINS-1); its top bit
+  // names the codeword (i_inject_half), so the pin compare takes the index bits only.
+  localparam int unsigned PIN_IDX_W = $clog2(NUM_PINS);
+
+  if (PIN_IDX_W >= $bits(i_inject.pin)) begin : g_pin_idx_check
+    $error("ard_wrpath_wdata_ddr5: the injection pin field leaves no bit for the codeword");
+  end
 
   if (HALF_PHASES != DFI_PHASES) begin : g_half_check
     $error("ard_wrpath_wdata_ddr5: a codeword must fill the four phases of one cycle");
@@ -145,7 +152,7 @@ module ard_wrpath_wdata_ddr5
     for (int b = 0; b < HALF_BEATS; b++) begin
       for (int p = 0; p < NUM_PINS; p++) begin
         inj_pin_mask_nxt[b][p] = i_inject.pattern[b]
-            && (((i_inject.kind == INJ_PIN) && (int'(i_inject.pin) == p))
+            && (((i_inject.kind == INJ_PIN) && (int'(i_inject.pin[PIN_IDX_W-1:0]) == p))
              || ((i_inject.kind == INJ_DEVICE) && (int'(i_inject.device) == p / DEV_W)));
       end
     end
