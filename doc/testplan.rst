@@ -166,6 +166,73 @@ without reaching the case.
 
 ``refi`` stays 12480. CA parity, write CRC and gear-down are chosen by the test, not by the draw.
 
+Register limits: timing saturation and read-queue reservations
+==============================================================
+
+The register file stores a timing value above its legal maximum as the maximum (the timing
+engine pages, "Legal ranges"; ``doc/registers.rst``) and keeps SCHED_CTRL's read-queue
+reservations within their limits. The tests type the maxima and the rule from those pages.
+
+* ``tim_sat`` (server-rdimm and automotive-x8): the closed-page policy and rounds of 16 reads,
+  one to a new row of each bank of rank 0, sent over the ports at once; an observer of the DFI
+  command bus takes the nCK of every command of rank 0. TIM_FAW written 0x01C0 and then 0xFFFF
+  (both read back 127): the fifth ACT of every window of five comes 127 to 127 + 8 nCK after
+  the first; TIM_RRD_S, TIM_RRD_L and TIM_RCD written 0x01C0 (read back 63): consecutive ACTs
+  63 to 71 nCK apart and each read 63 to 71 nCK after its bank's ACT; TIM_RFC written 0xFFFF
+  (read back 2047): after the next REF of rank 0, REF_RANK0_BUSY[15:0] is at most 512 cycles,
+  and a read sent at the REF gets its ACT 2047 to 2055 nCK after the last REF. 0x01C0 differs
+  from every maximum in each truncation to 6 to 9 bits (64, 192, 448), so a wrapped value
+  fails as well as a raw one. Only gaps between ACTs of reads queued from the round's start
+  count (the read queue's entries less the reservations at reset: all 16 at server-rdimm, the
+  first 6 at automotive-x8), and none with a rank command of rank 0 inside; the test fails
+  unless each setting is measured over two rounds' worth of gaps. The device model keeps the
+  test plan's timing and checks every command; the command monitor's violation count is
+  printed, not judged (the monitor keeps its own copy of the timing registers).
+* ``ddr5_tim_sat`` (server-ddr5): the same on subchannel 0 (rank 0, 16 of its 32 banks) with
+  the DFI agent's DDR5 command decoder on the CA bus and the DDR5 maxima: D5_TIM_FAW 255,
+  D5_TIM_RRD_S, D5_TIM_RRD_L and D5_TIM_RCD 127, D5_TIM_RFC 2047 (REFab).
+* ``sched_rsv`` (server-rdimm and automotive-x8): SCHED_CTRL written with both reservations 15,
+  both 0, one 0 and the other 9, one 15 and the other 1, and 12 random pairs, each read back
+  against the rule (each at least 1, together at most the read-queue entries of HWCFG1[7:0]
+  less one, the RMW field first); after both 15, after both 0 and after the random pairs every
+  port sends 40 random reads and writes with 40 % partial strobes over preloaded regions, all
+  answered and checked by the scoreboard, with the read queue's reservation assertions on.
+* ``regs`` and ``regs_ddr5`` read every timing register back as the page's rule gives it (a
+  random value above the maximum as the maximum, REF_RFC's halves at 2047).
+
+Runs, seed 1 (``dv/run_tests.py --build <folder> --jobs 2 --build-jobs 2 --only <name>``).
+Before the limits (the RTL of tree ``35a69b1`` with these tests): ``tim_sat`` failed at both
+configurations (TIM_FAW 0x01C0: the fifth ACT 448 nCK after the first of its window, 0xFFFF:
+65,535 nCK; each value read back as written; REF_RANK0_BUSY 16,371 and 16,370 cycles after a
+REF with TIM_RFC 0xFFFF; tRRD 64 and tRCD 63 nCK, which the timing engine saturated for
+itself); ``ddr5_tim_sat`` failed (D5_TIM_FAW 0x01C0: 448 nCK; busy 16,370 cycles);
+``sched_rsv`` failed at server-rdimm (both fields 0 stored as 0: 4 pairs read back wrong) and
+at automotive-x8 (``ard_rdq.a_rsv_kept`` fired at the write of 15 and 15); ``regs`` failed at
+both (124 read-back mismatches each), ``regs_ddr5`` at server-ddr5 (96). After (the RTL
+of tree ``add9ca8`` with these tests) each passed: ``tim_sat`` tFAW windows 127 to 131 nCK at
+server-rdimm (48 windows) and 127 at automotive-x8 (8), tRRD 64, tRCD 63, REF_RANK0_BUSY 498
+cycles 132 nCK after the REF, the ACT 2047 nCK after it; ``ddr5_tim_sat`` tFAW 255 (48
+windows), tRRD 129, tRCD 127, busy 496 cycles, the ACT 2047 nCK after the REFab; ``sched_rsv``
+stored every pair by the rule (automotive-x8: 15 and 15 as 6 and 1) and all its traffic was
+answered. The command monitor's counts that ``tim_sat`` prints (server-rdimm 85 before, 110
+after) come from the monitor's own copy of the timing registers, which this change does not
+touch; at server-ddr5 the monitor's DDR5 copy takes the register file's stored set (70 before,
+0 after). Also passed on that tree: ``regs``, ``regs_ddr5``, ``rand_timing`` (seeds 1 and 5,
+automotive-x8 2), ``wr_recovery`` (4 runs), ``rsv_change``, ``sw_driver`` (5 runs),
+``smoke``, ``refresh_fgr`` (6 runs) and ``failsafe_tcopy`` at server-rdimm and automotive-x8,
+and ``smoke``, ``ddr5_rand_mix``, ``ddr5_dev_fault`` and ``ddr5_addr_half`` (every seed of the
+full list) and ``regs_ddr5`` at server-ddr5; the unit benches ``unit.timing5`` (seeds 1 to 4),
+``unit.dpath5``, ``unit.wrrd5`` and ``unit.chan5`` (seeds 1 to 3 each) passed, and
+``unit.sched`` (seeds 1 to 4) and ``unit.sched5`` (seeds 1 to 8) failed only their listed
+starvation bound (every error printed a wait over the bound, no assertion fired).
+
+``ddr5_inj_half`` (server-ddr5 table below), seed 1: before the pin compare took the index bits
+only (the RTL of tree ``35a69b1``) it failed in its 6 cases of kind 0 with pin[6] = 1 (stored
+difference none: both codewords written clean), the other 7 cases stored as expected; after
+(the RTL of tree ``add9ca8``) it passed: each of the 13 stored differences the pattern on the
+chosen pin or device and codeword only, the 13 reads OKAY with the data, 13 lines clean at the
+end.
+
 Performance targets and their measurement
 =========================================
 
@@ -1635,6 +1702,17 @@ starvation         ``ddr5_perf_starve``: the load and register setting of the DD
                    ``dv/run_tests.py --build build/m1 --only perf_starve``, its binary run with
                    ``+TEST=ddr5_perf_starve +SEED=1``): 184 cycles, missed (listed); 5,994
                    inserts, all matched
+``ddr5_inj_half``  diagnostic injection into either codeword of a line (INJ_CTRL pin[6]): kind
+                   0 with pin[6] = 1 on data and check pins (0, two random data pins, 32, a
+                   random check pin, 39), kind 0 with pin[6] = 0 (three random pins), kind 1
+                   with pin[6] = 1 and 0 (random devices), each armed once with the address
+                   match on one full-line write of random data: the device model's stored burst
+                   XOR the clean burst of the written data (the C++ model's DDR5 encoder) must
+                   be the pattern 0x5A on the chosen pin or device, on beats 8-15 for pin[6] = 1
+                   and 0-7 for 0, and nothing else; the line then reads OKAY with its data and
+                   is rewritten clean
+``ddr5_tim_sat``   the DDR5 timing registers above their maxima act at the maxima (section
+                   "Register limits" above)
 ``ddr5_rd_order``  capture order fault of the DDR5 read capture, planted by the diagnostic
                    injection (INJ_CTRL kind 9, ``device`` = subchannel), on both
                    subchannels: once, the read is retried (2 device reads, none on the other

@@ -117,6 +117,10 @@ package ard_test_pkg;
   `include "ard_starve5_mon.svh"
   `include "ard_test_ddr5_perf_starve.svh"
   `include "ard_test_ddr5_rd_order.svh"
+  `include "ard_test_tim_sat.svh"
+  `include "ard_test_sched_rsv.svh"
+  `include "ard_test_ddr5_inj_half.svh"
+  `include "ard_test_ddr5_tim_sat.svh"
 
   function automatic ard_test_base create_test(string name, ard_env env, int unsigned seed);
     case (name)
@@ -506,6 +510,22 @@ package ard_test_pkg;
       end
       "sec": begin
         ard_test_sec t = new(env, name, seed);
+        return t;
+      end
+      "tim_sat": begin
+        ard_test_tim_sat t = new(env, name, seed);
+        return t;
+      end
+      "sched_rsv": begin
+        ard_test_sched_rsv t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_inj_half": begin
+        ard_test_ddr5_inj_half t = new(env, name, seed);
+        return t;
+      end
+      "ddr5_tim_sat": begin
+        ard_test_ddr5_tim_sat t = new(env, name, seed);
         return t;
       end
       default: return null;
