@@ -285,6 +285,7 @@ module ard_sched
   logic                        rd_starving;
   logic                        wr_starving;
   logic                        wr_batch_full;
+  logic                        wr_full_held;
   // Admission throttle
   logic [ADM_CNT_W-1:0]        rq_pend_cnt;
   logic [ADM_CNT_W-1:0]        wq_pend_cnt;
@@ -990,9 +991,12 @@ module ard_sched
   // Read/write batching and read credits
   // ---------------------------------------------------------------------------------------------
   // While the admission throttle holds, the write queue cannot fill to its high watermark: it
-  // then counts as full when writes are at least half of the waiting entries.
-  assign wr_batch_full = (7'(i_wq_count) >= i_sched.wr_hi_wm) ||
-                         (o_admit_hold && (wq_pend_cnt >= rq_pend_cnt));
+  // then counts as full when writes are at least half of the waiting entries (wr_full_held).
+  // The throttle then also keeps new reads out, so a read batch can only run down the reads
+  // already pending, fewer with every command and more often waiting for their rows: such a
+  // batch ends without its minimum size (unless a read is starved, which the batch serves).
+  assign wr_full_held  = o_admit_hold && (wq_pend_cnt >= rq_pend_cnt);
+  assign wr_batch_full = (7'(i_wq_count) >= i_sched.wr_hi_wm) || wr_full_held;
 
   always_comb begin
     rd_waiting  = i_rq_pending != '0;
@@ -1008,6 +1012,7 @@ module ard_sched
     if (mode_r == MODE_RD) begin
       if (wr_waiting && (!rd_waiting ||
           ((batch_cnt_r >= i_sched.rd_min_batch) && wr_batch_full) ||
+          (wr_full_held && !rd_starving) ||
           (wr_starving && ((batch_cnt_r >= STARVE_BATCH) || (starve_cyc_r >= STARVE_CYC))))) begin
         mode_nxt = MODE_WR;
       end
