@@ -162,6 +162,7 @@ module ard_sched
   logic                        col_hit;
   // Bank and rank state
   logic [NB-1:0]               open;
+  logic [NB-1:0]               fresh;
   logic [NB-1:0]               hist_low;
   logic [NR-1:0]               pd;
   phase_ok_t [NR-1:0]          faw;
@@ -286,6 +287,8 @@ module ard_sched
   logic                        wr_starving;
   logic                        wr_batch_full;
   logic                        wr_full_held;
+  logic                        rd_row_fresh;
+  logic                        wr_row_fresh;
   // Admission throttle
   logic [ADM_CNT_W-1:0]        rq_pend_cnt;
   logic [ADM_CNT_W-1:0]        wq_pend_cnt;
@@ -347,6 +350,7 @@ module ard_sched
     .i_row_cmd  (row_r),
     .i_col_cmd  (col_r),
     .o_open     (open),
+    .o_fresh    (fresh),
     .o_hist_low (hist_low),
     .o_pd       (pd),
     .o_faw      (faw),
@@ -997,6 +1001,16 @@ module ard_sched
   // batch ends without its minimum size (unless a read is starved, which the batch serves).
   assign wr_full_held  = o_admit_hold && (wq_pend_cnt >= rq_pend_cnt);
   assign wr_batch_full = (7'(i_wq_count) >= i_sched.wr_hi_wm) || wr_full_held;
+  // An open row without a column access yet and with a pending hit of the batch direction: a
+  // batch that ended now would leave the hit to the next batch of its direction, and the
+  // other direction's misses could close the row before it
+  // (an ACT without a column command costs the bank tRC). A batch ends by its size, the
+  // watermarks or the throttle only once no such row is left; tRCD bounds the wait (the ends
+  // for a starved entry and for an empty queue do not wait). A row whose ACT is picked in the
+  // cycle of the decision, or is in the output register then (the hit tags follow one cycle
+  // later), is not seen.
+  assign rd_row_fresh  = (fresh & hit_rd) != '0;
+  assign wr_row_fresh  = (fresh & hit_wr) != '0;
 
   always_comb begin
     rd_waiting  = i_rq_pending != '0;
@@ -1011,8 +1025,8 @@ module ard_sched
     other_starving = (mode_r == MODE_RD) ? wr_starving : rd_starving;
     if (mode_r == MODE_RD) begin
       if (wr_waiting && (!rd_waiting ||
-          ((batch_cnt_r >= i_sched.rd_min_batch) && wr_batch_full) ||
-          (wr_full_held && !rd_starving) ||
+          ((batch_cnt_r >= i_sched.rd_min_batch) && wr_batch_full && !rd_row_fresh) ||
+          (wr_full_held && !rd_starving && !rd_row_fresh) ||
           (wr_starving && ((batch_cnt_r >= STARVE_BATCH) || (starve_cyc_r >= STARVE_CYC))))) begin
         mode_nxt = MODE_WR;
       end
@@ -1020,7 +1034,8 @@ module ard_sched
       // Without a write waiting the scheduler returns to read mode, so that an idle read is not
       // delayed by a mode switch.
       if (!wr_waiting || (rd_waiting &&
-          (((batch_cnt_r >= i_sched.wr_min_batch) && (7'(i_wq_count) <= i_sched.wr_lo_wm)) ||
+          (((batch_cnt_r >= i_sched.wr_min_batch) && (7'(i_wq_count) <= i_sched.wr_lo_wm) &&
+            !wr_row_fresh) ||
            (rd_starving && ((batch_cnt_r >= STARVE_BATCH) || (starve_cyc_r >= STARVE_CYC)))))) begin
         mode_nxt = MODE_RD;
       end

@@ -1,6 +1,7 @@
 // ard_sched_bank: bank and rank state that the scheduler keeps from its own commands.
 // Function: per bank, open or closed (ACT opens; PRE, PREA and auto-precharge close), whether
-// the open row has had a column access since its ACT (for the row-hit event) and the hit
+// the open row has had a column access since its ACT (for the row-hit event and the batch
+// ends: o_fresh, open with no column access yet) and the hit
 // history of the last 8 column accesses (a hit is an access without an ACT of its own); per
 // rank, power-down or self-refresh (PDE/SRE to PDX/SRX) and the four-activate window over the
 // scheduler's own ACTs, the one in the output register included. Banks are global bank indices
@@ -34,6 +35,7 @@ module ard_sched_bank
   // verilator lint_on UNUSEDSIGNAL
   // State with the output register's commands applied
   output logic [CFG.NUM_GBANKS-1:0]           o_open,
+  output logic [CFG.NUM_GBANKS-1:0]           o_fresh,      // open, no column access yet
   output logic [CFG.NUM_GBANKS-1:0]           o_hist_low,   // fewer than i_hist_thr hits of 8
   output logic [CFG.NUM_RANKS-1:0]            o_pd,         // power-down or self-refresh
   output phase_ok_t [CFG.NUM_RANKS-1:0]       o_faw,
@@ -199,6 +201,7 @@ module ard_sched_bank
   // Outputs: the registered state with the output register's commands applied (forwarding)
   always_comb begin
     o_open  = open_nxt;
+    o_fresh = open_nxt & fresh_nxt;
     o_pd    = pd_nxt;
     for (int b = 0; b < NB; b++) begin
       o_hist_low[b] = ($countones(hist_nxt[b]) < int'(i_hist_thr));
