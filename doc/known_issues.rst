@@ -20,20 +20,21 @@ Failing tests
 Each is listed in ``dv/tests/known_issues.txt``; "full list only" marks a run that ``make
 test`` (the CI tier) does not hold and ``make regress`` does.
 
-* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command
-  245 cycles against the target of 160 with a starvation cap of 128 (``dv/run_tests.py --tier ci
-  --only top.server_rdimm.perf_``, tree ``061840b``; 286 cycles with the earlier form of the test,
-  which did not measure the posted writes left after the traffic); a starved write and a starved read of one bank and different
-  rows close each other's row across batch switches (``doc/units/sched.rst``, "Starvation bound
-  under full load"). A scheduler with a bank owner for starved entries, an immediate batch end
-  and an aged pick class reached 179 to 195 cycles in three forms (trees ``f67ba07`` to
-  ``634c5a8`` of its branch) but failed the server-rdimm ``qos`` test (port 0 at AxQOS 15 served
-  fewer lines than port 1 at AxQOS 0, also with urgency ahead inside the starved class), so it is
-  not in this tree; not fixed.
-* ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5 above 160 cycles (184
-  cycles, reads 163, writes 184, with the bank-owner scheduler on tree ``63fe2c9``; not measured
-  with the scheduler of this tree); a starved miss behind a write's recovery takes about 40
-  cycles at DDR5, more than the 32-cycle margin.
+* ``top.server_rdimm.perf_starve.s1``: largest wait from queue insertion to column command 217
+  cycles against the target of 160 with a starvation cap of 128 (``dv/run_tests.py --tier full
+  --only top.server_rdimm.perf_``, tree ``8a7ddf0``; 245 cycles on ``061840b`` and ``35a69b1``,
+  before the batch ends of the 2:1 mix; 286 cycles with the earlier form of the test, which did
+  not measure the posted writes left after the traffic); a starved write and a starved read of
+  one bank and different rows close each other's row across batch switches
+  (``doc/units/sched.rst``, "Starvation bound under full load"). A scheduler with a bank owner
+  for starved entries, an immediate batch end and an aged pick class reached 179 to 195 cycles
+  in three forms (trees ``f67ba07`` to ``634c5a8`` of its branch) but failed the server-rdimm
+  ``qos`` test (port 0 at AxQOS 15 served fewer lines than port 1 at AxQOS 0, also with urgency
+  ahead inside the starved class), so it is not in this tree; not fixed.
+* ``top.server_ddr5.ddr5_perf_starve.s1``: the same figure at server-ddr5 above 160 cycles (163
+  cycles, reads 144, writes 163, on tree ``8a7ddf0``; 165 on ``35a69b1``; 184 with the
+  bank-owner scheduler on tree ``63fe2c9``); a starved miss behind a write's recovery takes
+  about 40 cycles at DDR5, more than the 32-cycle margin.
 * ``unit.sched.s1``, ``unit.sched.s2``, ``unit.sched.s3``, ``unit.sched.s4``, ``unit.sched5.s1``,
   ``unit.sched5.s2``, ``unit.sched5.s3``, ``unit.sched5.s4``, ``unit.sched5.s5``,
   ``unit.sched5.s6``, ``unit.sched5.s7`` and ``unit.sched5.s8``: the
@@ -42,10 +43,11 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   rows; a queue held at the admission limit with row misses to one bank); the bound is missed
   (figures in the runner's log and ``doc/units/sched.rst``, "Unit bench"); the one-bank case
   cannot be met with a total admission limit (one bank serves one row miss per tRC).
-* ``top.server_ddr5.ddr5_perf_rw.s1``: 2:1 read/write mix at server-ddr5 without write CRC
-  (DDR5 write CRC is not built): 72.22 % against 75 % (tree ``ef69925``, one attempt with the
-  bank-hashed map); read/write turnarounds and row misses of the adaptive page policy at DDR5
-  (``doc/units/ddr5.rst``, "Performance at server-ddr5").
+* ``top.server_ddr5.ddr5_perf_rw.s1``: 2:1 read/write mix at server-ddr5 without write CRC (DDR5
+  write CRC is not built): 73.19 % against 75 % (tree ``8a7ddf0``, ``dv/run_tests.py --tier full
+  --only top.server_ddr5.ddr5_perf``; 72.22 % on ``ef69925`` and ``35a69b1``, one attempt with
+  the bank-hashed map); read/write turnarounds and row misses of the adaptive page policy at
+  DDR5 (``doc/units/ddr5.rst``, "Performance at server-ddr5").
 * ``unit.cim5_rec.s2`` (full list only): no failed check, but fewer than 3 commands blocked as
   dependents of a blocked ACT in one of its two kinds (same cycle, later cycle), the bench's
   own minimum; the seed passed before the DDR5 work was merged; not analysed.
@@ -55,7 +57,7 @@ Missed targets
 
 * Starvation bound: missed at server-rdimm and server-ddr5 (``perf_starve``,
   ``ddr5_perf_starve``, above).
-* 2:1 read/write mix at server-ddr5: 72.22 % against 75 % (``ddr5_perf_rw``, above).
+* 2:1 read/write mix at server-ddr5: 73.19 % against 75 % (``ddr5_perf_rw``, above).
 * CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
   not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
   CPU s; the CI tier of ``a797038`` at 2 jobs could not be run whole on the loaded host (its
@@ -199,6 +201,12 @@ Testbench:
   them before the B would be reported as wrong data (not seen in the runs).
 * Some formal checkers guard a property by a setting that the proofs keep unchanged (refresh
   enabled since reset; read-queue reservations not changed while an entry is held).
+* ``cim_block_dep``, row-field case: it changes the row of the n-th ACT after the injection is
+  armed and expects a dependent column command to be blocked, but a legal schedule may close
+  that ACT's row without a column command (8 to 13 % of the ACTs under ``perf_rw_crc``'s
+  traffic), and then nothing is blocked and the test fails. Seeds 1 to 8 at server-rdimm: 2 and
+  3 fail on tree ``35a69b1``, 6 and 7 on ``8a7ddf0`` (the lists hold seed 1, which passes on
+  both); the scheduler page, "2:1 read/write mix with write CRC".
 
 Checks not run
 --------------

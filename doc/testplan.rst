@@ -219,6 +219,59 @@ before the traffic; the figures are taken once every posted write has had its co
 wait (line ``PERF max_queue_wait``) must not exceed 160. The wait from the AXI handshake (AR, or
 the last W beat of a write) is printed beside it for information.
 
+2:1 read/write (``perf_rw_crc``): each port draws read or write per transaction with
+``$urandom`` (the seed draws the sequence); the AXI ID of a transaction is its address bits
+11:8, so the 16 transactions a port may have outstanding in each direction carry 16 IDs in
+turn (this page names no ID rule). The test runs on seeds 1 to 8 (``dv/tests/top_tests.txt``):
+seeds 1 and 4 in the CI tier (4 has the lowest figure, before and after the current
+scheduler), 2, 3 and 5 to 8 in the full list only; a seed takes 22 to 28 CPU s in one slot of
+the shared 8-core host at a load average of 5 to 8, and up to 63 CPU s at 14, so the CI tier
+grows by one such run and the full list by seven. A seed
+whose figure misses 75 % fails (``PERF rw_2to1_crc_util ... MISSED`` and ``TEST FAILED``).
+
+Runs of ``perf_rw_crc`` (figures by seed; the scheduler page, "2:1 read/write mix with write
+CRC", holds the forms and their trace):
+
+* Tree ``35a69b1`` (the scheduler before the change), the runner's binary run alone with the
+  runner's plusargs (``tb_top +TEST=perf_rw_crc +SEED=<n> +verilator+seed+<n>
+  +verilator+rand+reset+2``), seeds 1 to 9: 76.99, 77.12, 75.46, 73.17 (failed), 74.42
+  (failed), 76.57, 75.36, 74.80 (failed), 76.29 %; seed 1 also through ``dv/run_tests.py
+  --only top.server_rdimm.perf_rw_crc`` (76.99 %, 36 CPU s).
+* Tree ``ea6fe82`` (first attempt), ``dv/run_tests.py --build build/a1 --jobs 2 --build-jobs 2
+  --tier full --only top.server_rdimm.perf_``, seeds 1 to 8: 79.85, 79.65, 78.98, 76.61,
+  76.14, 79.06, 78.58, 77.94 %, 22 to 26 CPU s each.
+* Tree ``8a7ddf0`` (second attempt, this scheduler), the same command (``--build build/a2``):
+  seeds 1 to 8: 79.69, 78.84, 78.30, 75.74, 76.39, 78.93, 78.58, 77.18 %, all met, 25 to 28
+  CPU s each; seeds 9 to 12 (binary alone, not in the list): 78.04, 77.81, 78.77, 78.76 %.
+
+Other runs on tree ``8a7ddf0`` (``dv/run_tests.py --build build/a2 --jobs 2 --build-jobs 2
+--build-workers 1``, with ``--tier`` and ``--only`` as named):
+
+* ``--tier full --only top.server_rdimm.perf_``: ``perf_seq`` 99.62 %, ``perf_rand2r`` 85.26 %,
+  ``perf_idle_lat`` 10 and 18 cycles (the figures of ``35a69b1``), ``perf_starve`` 217 cycles
+  (reads 190, writes 217; 245 on ``35a69b1``; fails as listed).
+* ``--tier ci --only top.server_rdimm.`` (``--no-build``): 90 passed, ``perf_starve`` failed
+  as listed; ``qos`` with the line counts of ``35a69b1`` (phase 1: 5,606, 5,586, 290, 280).
+  ``cim_block_dep`` seeds 2 to 8 (binary alone): 6 and 7 fail (the known issues' testbench
+  weakness), as 2 and 3 do on ``35a69b1``.
+* ``--tier ci --only top.automotive_x8.``: 88 passed. ``--tier ci --only top.server_ddr5.``:
+  13 passed, ``ddr5_perf_rw`` and ``ddr5_perf_starve`` failed as listed.
+* ``--tier full --only top.server_ddr5.ddr5_perf``: ``ddr5_perf_seq`` 92.92 %,
+  ``ddr5_perf_rand2r`` 82.14 %, ``ddr5_perf_idle_lat`` 12 and 20 cycles, ``ddr5_perf_rw``
+  73.19 % (fails as listed), ``ddr5_perf_starve`` 163 cycles (reads 144, writes 163; fails as
+  listed); on ``35a69b1`` (the same command in a copy of that tree): the same first three
+  figures, ``ddr5_perf_rw`` 72.22 %, ``ddr5_perf_starve`` 165 cycles (reads 134, writes 165).
+* ``--tier full --only unit.sched`` (``unit.sched`` seeds 1 to 4, ``unit.sched5`` seeds 1 to
+  8): every seed fails as listed, on the starvation bound only (no legality, address, age,
+  halt, work-conservation or drain error), as on ``35a69b1`` (the same command in a copy of that
+  tree). Largest waits per seed, this tree against ``35a69b1``: server-rdimm 854, 864, 327,
+  879 cycles against 870, 869, 328, 867 (case B of one bank); automotive-x8 199, 190, 174, 187
+  against 187, 177, 179, 203; server-ddr5 602, 611, 342, 601, 592, 326, 591, 591 against 592,
+  593, 334, 596, 591, 327, 591, 592.
+* ``make lint`` (``JOBS=2``) and ``make elab``: pass. ``sby -f ard_sched.sby`` (the credit
+  proof, tasks q4, q8, q16): pass. No synthesis was run: the scheduler's timing figure
+  (+159.2 ps) is of tree ``9c973c3``.
+
 Corner cases
 ============
 

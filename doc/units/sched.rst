@@ -175,14 +175,24 @@ Read/write batching
 ===================
 
 Read mode switches to write mode when writes wait and no read waits, or after ``rd_min_batch``
-column commands when the write-queue level reaches ``wr_hi_wm`` (or, while the admission
-throttle holds, when writes are at least half of the waiting entries: the throttle keeps the
-write queue below ``wr_hi_wm``). Write mode switches back when reads wait and no write waits,
-or after ``wr_min_batch`` when the level is at ``wr_lo_wm`` or below. A starved entry of the
-other direction ends the batch after 8 column commands or 32 cycles of its being starved in
-the batch, whichever comes first, also when the batch direction has starved entries too (the
-minimum batch sizes then do not apply), so that neither a long minimum batch nor a batch of
-slow commands holds a starved entry far past the cap. Turnarounds come from the timing answers.
+column commands when the write-queue level reaches ``wr_hi_wm``, or, while the admission
+throttle holds, as soon as writes are at least half of the waiting entries, without waiting for
+``rd_min_batch`` (unless a read is starved): the throttle keeps the write queue below
+``wr_hi_wm`` and keeps new reads out, so such a batch could only run down the reads already
+pending, fewer with every command and more of them waiting for their rows, and its last reads
+would trickle (the minimum batch sizes amortize the turnarounds only while the batch's queue is
+fed). Write mode switches back when reads wait and no write waits, or after ``wr_min_batch``
+when the level is at ``wr_lo_wm`` or below. A batch ends by its size, the watermarks or the
+throttle only once no open row without a column access holds a pending hit of its direction
+(``o_fresh`` of ``ard_sched_bank`` against the bank's hit summary): a batch that ended before
+would leave that hit to its direction's next batch, and the other direction's misses could close
+the row first, an ACT without a column command, which costs the bank tRC; tRCD bounds the wait.
+A row whose ACT is picked in the cycle of the decision, or is in the output register then (the
+hit tags follow one cycle later), is not seen. A starved entry of the other direction ends the
+batch after 8 column commands or 32 cycles of its being starved in the batch, whichever comes
+first, also when the batch direction has starved entries too (the minimum batch sizes then do
+not apply), so that neither a long minimum batch nor a batch of slow commands holds a starved
+entry far past the cap. Turnarounds come from the timing answers.
 In the unit bench's automotive-x8 half (scratch build, seeds 1 to 8) the 32-cycle limit brought
 the largest wait with a cap of 48 from 175 to 230 cycles down to 128 to 148 cycles, the run
 lengths unchanged; the top-level figures with it were not measured.
@@ -197,6 +207,64 @@ starved entries alone. A likely contributor, not yet confirmed by a trace: the q
 counters keep counting while the entry's rank is in refresh (the measurement subtracts that
 time), so after a refresh the entries of that rank are starved, go first and make the
 starvation protection hold the other ranks' entries, which then wait past the cap.
+
+2:1 read/write mix with write CRC
+---------------------------------
+
+``perf_rw_crc`` (target 75 %, test plan, "Performance targets and their measurement") on the
+scheduler before the two rules above (tree ``35a69b1``, seeds 1 to 9): 76.99, 77.12, 75.46,
+73.17, 74.42, 76.57, 75.36, 74.80, 76.29 %, missed on seeds 4, 5 and 8.
+
+Trace of seed 1 on that tree (a per-cycle probe bound into ``ard_sched`` in a scratch build,
+not committed; 19,981 cycles from cycle 3,056): a column command in 76.8 % of the cycles;
+141 read batches of 73 commands and 141 write batches of 35 on average; the admission hold
+on in 23 % of the cycles. Cycles without a column command: 7.1 % within 12 cycles of a batch
+switch (the write-to-read turnaround of one rank: tWTR_S and the CRC adder after the write
+burst, about 8 cycles), 5.3 % in write mode with write hits pending (a 10-beat CRC burst
+every 5 nCK at most), 5.5 % in read mode with read hits pending and 1.8 % without one, most
+of them at the ends of read batches whose last few reads waited for their rows while the
+throttle was full with writes (no read entered, and the batch neither reached
+``rd_min_batch`` nor ended). The default map puts the rank bits above AXI address bit 33, so
+all of this traffic is in rank 0, and the refresh manager postponed rank 0's REFs through the
+whole window (REF in cycles 1,574 and 24,200; the known issues, "Weaknesses found by
+reasoning"); the other ranks' REFs cost the queues nothing. 814 of the 7,185 ACTs
+(11 %) were closed without a column command, most of them rows opened for one direction and
+closed by a miss of the other.
+
+Settings changed by plusargs in that scratch build, to locate the loss (seeds 1 / 4; not
+forms of the design): an admission limit of 48 instead of 32: 81.96 / 79.30 %, of 64: 81.31 /
+76.23 % (the limit bounds the wait that ``perf_starve`` measures, so it is not changed);
+``rd_min_batch`` 32 and ``wr_min_batch`` 16 instead of 64 and 32: 79.82 / 76.43 %; open page
+76.85 / 73.21 %, ``page_hist_thr`` 1: 76.52 / 73.82 %, a reopened row counted as a hit in the
+page history: 76.80 / 73.65 % (the page policy is not the cause).
+
+Forms tried (seeds 1 / 4 where not all seeds were run; scratch forms had their rule behind a
+plusarg):
+
+* A write batch that also ends under the throttle when reads are at least the writes: 66.76 /
+  65.27 % (that state comes soon after every switch to writes, and the batches thrash). A read
+  batch that ends when the pending entries reach the limit less 4 and writes are at least the
+  reads, without the hold: 68.19 / 66.18 %. Scratch only.
+* First attempt (tree ``ea6fe82``): the read batch ends under the throttle without its minimum
+  size, without the wait for open rows. ``perf_rw_crc`` seeds 1 to 8: 79.85, 79.65, 78.98,
+  76.61, 76.14, 79.06, 78.58, 77.94 %; ``perf_seq`` 99.62 %, ``perf_rand2r`` 85.26 %, idle 10
+  and 18 cycles, ``qos`` passed with the same line counts, ``perf_starve`` 206 cycles. The
+  server-rdimm CI list failed ``cim_block_dep`` seed 1: its row-field case changes the 25th
+  ACT after the injection is armed, and that ACT, a read's picked as the read batch ended, was
+  closed by a write miss in the next write batch before its RD, so no dependent command was
+  there to block (seeds 1 to 8 of that test: 1, 2, 3 and 6 failed, 2 and 3 also on the tree
+  before). Not kept.
+* With the first attempt, scratch: the other direction's ACT only to a bank without a pending
+  entry of the batch direction: 79.25 / 76.41 % (no gain); no miss of either direction closes a
+  row before its first column access: 66.33 / 67.62 % (write batches without hits; ACTs closed
+  without a column command 81 instead of about 700).
+* Second attempt (tree ``8a7ddf0``, this tree): the first attempt and the wait for open rows
+  without a column access that hold a hit of the batch direction. ``perf_rw_crc`` seeds 1 to
+  8: 79.69, 78.84, 78.30, 75.74, 76.39, 78.93, 78.58, 77.18 % (met on every seed; seeds 9 to
+  12, run outside the list: 78.04, 77.81, 78.77, 78.76 %); ACTs closed without a column command
+  585 of 6,905 (seed 1, scratch form); ``perf_seq``, ``perf_rand2r`` and ``perf_idle_lat``
+  unchanged, ``perf_starve`` 217 cycles (245 before), ``cim_block_dep`` seed 1 passes. The runs
+  and the other tests: test plan, "Performance targets and their measurement".
 
 Starvation bound under full load
 ================================
@@ -675,6 +743,12 @@ Not yet built, simplified, risks
   its bank's candidate in the next stage 2 and is masked): no loss with tCCD_L of 8 nCK, one
   cycle per same-bank pair at tCCD_L of 5 to 7 nCK.
 * The row pick of the other batch direction can open rows ahead of a switch but never closes a
-  row that holds hits of the batch direction.
+  row that holds hits of the batch direction; the batch direction's misses may close a row that
+  the other direction opened. Under ``perf_rw_crc``'s traffic 8 to 9 % of the ACTs are closed
+  without a column command (11 to 13 % before the batch end waited for just-opened rows).
+* The two batch-end rules of the 2:1 mix (the throttle's end, the wait for just-opened rows)
+  have no synthesis figure: both end in the mode register, from registered counts and the hold,
+  and from the forwarded bank state against the per-bank hit summaries (one 64-bit OR), beside
+  the picks rather than after them.
 * The address read after the output register lengthens the joined command path into
   ``ard_cim``; ``ard_cmd_path_syn`` times it in one run (doc/units/synthesis.rst).

@@ -162,28 +162,30 @@ in both and are reported, and only an unexpected result fails the run (`doc/test
 ## Measured results
 
 Performance at server-rdimm, the test plan's DDR4-3200 timing set, refresh on (`perf_*`
-tests, `PERF` lines; `dv/run_tests.py --tier ci --only top.server_rdimm.perf_`, tree `061840b`):
+tests, `PERF` lines; `dv/run_tests.py --tier full --only top.server_rdimm.perf_`, tree
+`8a7ddf0`):
 
 | figure | target | measured | test |
 |---|---|---|---|
 | sequential reads from four ports, data-bus use | >= 90 % | 99.62 % (met) | perf_seq |
-| 2:1 read/write with write CRC, data-bus use | >= 75 % | 76.99 % (met) | perf_rw_crc |
+| 2:1 read/write with write CRC, data-bus use | >= 75 % | 75.74 to 79.69 % over seeds 1 to 8 (met) | perf_rw_crc |
 | random reads over two ranks, < 10 % row hits | >= 50 % | 85.26 % (met) | perf_rand2r |
 | idle row-hit clean read beyond the PHY read latency | <= 12 cycles | 10 cycles (met) | perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 20 cycles | 18 cycles (met) | perf_idle_lat |
-| largest wait, queue insertion to column command, cap 128 | <= 160 cycles | 245 cycles (missed) | perf_starve |
+| largest wait, queue insertion to column command, cap 128 | <= 160 cycles | 217 cycles (missed) | perf_starve |
 
 At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refresh on
-(`dv/run_tests.py --only top.server_ddr5.ddr5_perf`, tree `ef69925`, the bank-hashed map):
+(`dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf`, tree `8a7ddf0`, the
+bank-hashed map):
 
 | figure | target | measured | test |
 |---|---|---|---|
 | sequential reads from four ports | >= 90 % | 92.92 % (met) | ddr5_perf_seq |
 | random reads over two ranks, < 10 % row hits | >= 50 % | 82.14 % (met) | ddr5_perf_rand2r |
-| 2:1 read/write, without write CRC (not built) | >= 75 % | 72.22 % (missed) | ddr5_perf_rw |
+| 2:1 read/write, without write CRC (not built) | >= 75 % | 73.19 % (missed) | ddr5_perf_rw |
 | idle row-hit clean read beyond the PHY read latency | <= 13 cycles | 12 cycles (met) | ddr5_perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 21 cycles | 20 cycles (met) | ddr5_perf_idle_lat |
-| largest wait, cap 128 | <= 160 cycles | 184 cycles (missed; tree `63fe2c9`, another scheduler) | ddr5_perf_starve |
+| largest wait, cap 128 | <= 160 cycles | 163 cycles (missed) | ddr5_perf_starve |
 
 Decoder (`unit.ecc_dec`, one line into an empty decoder): clean line 0 added cycles, erasures
 only 6, slow path 7 to 8; erasure-only lines one per cycle, slow-path lines at most 4 cycles
