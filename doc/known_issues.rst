@@ -58,6 +58,13 @@ Missed targets
 * Starvation bound: missed at server-rdimm and server-ddr5 (``perf_starve``,
   ``ddr5_perf_starve``, above).
 * 2:1 read/write mix at server-ddr5: 73.19 % against 75 % (``ddr5_perf_rw``, above).
+* 2:1 read/write mix at server-rdimm with the busy rank's refresh inside the window: 72.95 to
+  75.24 % on seeds 1, 4, 5 and 8 (tree ``8a7ddf0``, a 60,000-cycle window: ``tb_top
+  +TEST=perf_rw_crc +SEED=<n> +verilator+seed+<n> +verilator+rand+reset+2 +MINWIN=60000`` on a
+  scratch copy whose test takes the window as a plusarg). ``perf_rw_crc`` itself, with the test
+  plan's 20,000-cycle window, which holds no REF of rank 0, passes seeds 1 to 8 (75.74 to
+  79.69 %). The refresh costs rank 0 tRFC per tREFI (4.5 %); not fixed ("Weaknesses found by
+  reasoning").
 * CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
   not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
   CPU s; the CI tier of ``a797038`` at 2 jobs could not be run whole on the loaded host (its
@@ -201,6 +208,17 @@ Testbench:
   them before the B would be reported as wrong data (not seen in the runs).
 * Some formal checkers guard a property by a setting that the proofs keep unchanged (refresh
   enabled since reset; read-queue reservations not changed while an entry is held).
+* Performance window and refresh: the window of the ``perf_*`` tests (20,000 cycles from 2,000
+  cycles after the first data) holds no REF of a rank that is busy through it, because the
+  refresh manager postpones up to 8 REFs of a busy rank (9 x tREFI, 28,080 cycles): in
+  ``perf_rw_crc`` (all of its traffic in rank 0) rank 0 had no REF from about cycle 1,580 to
+  24,200 (seeds 1, 4, 5 and 8), while the window runs from about 3,700 to 23,800, so the figures
+  leave out the busy rank's refresh (tRFC of 560 nCK per tREFI of 12,480 nCK, 4.5 %), which the
+  test plan means the window to hold. With a 60,000-cycle window (a scratch copy of
+  ``perf_rw_crc`` with the window as a plusarg, tree ``8a7ddf0``; from cycle 30,000 on one REF
+  per tREFI) the 2:1 figure is 75.24, 73.36, 72.95 and 73.78 % on seeds 1, 4, 5 and 8, below the
+  target on three of them; on tree ``35a69b1`` 72.51, 70.88, 70.79, 71.25 %. The other
+  ``perf_*`` tests share the window; not changed.
 * ``cim_block_dep``, row-field case: it changes the row of the n-th ACT after the injection is
   armed and expects a dependent column command to be blocked, but a legal schedule may close
   that ACT's row without a column command (8 to 13 % of the ACTs under ``perf_rw_crc``'s

@@ -176,7 +176,9 @@ device model, which is data beats / (8 x cycles) since every phase carries two b
 beats are not counted. The window starts 2,000 controller cycles after the first DFI data phase
 (warm-up) and ends at the cycle in which the last AXI request of the test is accepted (before
 the drain); it is at least 20,000 cycles long, so that it holds several refreshes of every
-rank. The test reads the counters at both ends of the window.
+rank, but a rank that carries traffic through the whole window has no REF inside it: the
+refresh manager postpones up to 8 REFs of a busy rank, 28,080 cycles (known issues,
+"Weaknesses found by reasoning"). The test reads the counters at both ends of the window.
 
 Reads of the performance tests go to lines preloaded through the device model's backdoor with
 valid codewords: a read of never-written memory is an uncorrectable line, which the controller
@@ -243,6 +245,10 @@ CRC", holds the forms and their trace):
 * Tree ``8a7ddf0`` (second attempt, this scheduler), the same command (``--build build/a2``):
   seeds 1 to 8: 79.69, 78.84, 78.30, 75.74, 76.39, 78.93, 78.58, 77.18 %, all met, 25 to 28
   CPU s each; seeds 9 to 12 (binary alone, not in the list): 78.04, 77.81, 78.77, 78.76 %.
+* With a window of at least 60,000 cycles, which holds the REFs of rank 0 (a scratch copy of the
+  tree with the test's window as a plusarg, ``+MINWIN=60000``; not in the suite), seeds 1, 4, 5
+  and 8: tree ``8a7ddf0`` 75.24, 73.36, 72.95, 73.78 %; tree ``35a69b1`` 72.51, 70.88, 70.79,
+  71.25 %.
 
 Other runs on tree ``8a7ddf0`` (``dv/run_tests.py --build build/a2 --jobs 2 --build-jobs 2
 --build-workers 1``, with ``--tier`` and ``--only`` as named):

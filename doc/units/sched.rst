@@ -263,7 +263,10 @@ plusarg):
   8: 79.69, 78.84, 78.30, 75.74, 76.39, 78.93, 78.58, 77.18 % (met on every seed; seeds 9 to
   12, run outside the list: 78.04, 77.81, 78.77, 78.76 %); ACTs closed without a column command
   585 of 6,905 (seed 1, scratch form); ``perf_seq``, ``perf_rand2r`` and ``perf_idle_lat``
-  unchanged, ``perf_starve`` 217 cycles (245 before), ``cim_block_dep`` seed 1 passes. The runs
+  unchanged, ``perf_starve`` 217 cycles (245 before), ``cim_block_dep`` seed 1 passes. With a
+  60,000-cycle window, which holds rank 0's REFs (scratch copy of the test): 75.24, 73.36,
+  72.95, 73.78 % on seeds 1, 4, 5, 8, against 72.51, 70.88, 70.79, 71.25 % on ``35a69b1``
+  (known issues, "Weaknesses found by reasoning"). The runs
   and the other tests: test plan, "Performance targets and their measurement".
 
 Starvation bound under full load

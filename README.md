@@ -174,6 +174,10 @@ tests, `PERF` lines; `dv/run_tests.py --tier full --only top.server_rdimm.perf_`
 | corrected line beyond the PHY read latency | <= 20 cycles | 18 cycles (met) | perf_idle_lat |
 | largest wait, queue insertion to column command, cap 128 | <= 160 cycles | 217 cycles (missed) | perf_starve |
 
+The utilization windows (20,000 cycles) hold no REF of a rank that is busy through them (the
+refresh manager postpones up to 8): with a 60,000-cycle window, which holds them, the 2:1 figure
+is 72.95 to 75.24 % on seeds 1, 4, 5 and 8 (`doc/known_issues.rst`).
+
 At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refresh on
 (`dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf`, tree `8a7ddf0`, the
 bank-hashed map):
