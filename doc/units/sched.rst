@@ -597,10 +597,12 @@ own. Random part: server-rdimm 189 and 168 cycles with the cap of 128 (seeds 1, 
 per seed, measured beside the previous bench under the same host load (the binaries run one
 after the other in one slot): seed 1 12.6 s against 11.3 s, seed 2 9.8 s against 10.8 s.
 
-Not yet run: the committed bench (``8c77b3c``: caps by seed, case A's hit stream on 70 % of the
-cycles, case B's rows of their own) on any scheduler, including the starved-owner scheduler
-(the tree that merges it, ``63fe2c9``); its sources passed the Verible format check. The
-failing seeds are listed in the known issues with the figures above.
+The committed bench (``8c77b3c``: caps by seed, case A's hit stream on 70 % of the cycles, case
+B's rows of their own) on the scheduler of trees ``35a69b1`` and ``8a7ddf0`` (``dv/run_tests.py
+--tier full --only unit.sched``): every seed of both benches fails on the starvation bound only,
+no other check failing; the largest waits of each seed are in the test plan ("Performance
+targets and their measurement", the runs on ``8a7ddf0``). Not run on the starved-owner scheduler
+(``63fe2c9``). The failing seeds are listed in the known issues.
 
 What was run
 ============
