@@ -1003,12 +1003,11 @@ module ard_sched
   assign wr_batch_full = (7'(i_wq_count) >= i_sched.wr_hi_wm) || wr_full_held;
   // An open row without a column access yet and with a pending hit of the batch direction: a
   // batch that ended now would leave the hit to the next batch of its direction, and the
-  // other direction's misses could close the row before it
-  // (an ACT without a column command costs the bank tRC). A batch ends by its size, the
-  // watermarks or the throttle only once no such row is left; tRCD bounds the wait (the ends
-  // for a starved entry and for an empty queue do not wait). A row whose ACT is picked in the
-  // cycle of the decision, or is in the output register then (the hit tags follow one cycle
-  // later), is not seen.
+  // other direction's misses could close the row before it (an ACT without a column command
+  // costs the bank tRC). A batch ends by its size, the watermarks or the throttle only once no
+  // such row is left; tRCD bounds the wait (the ends for a starved entry and for an empty
+  // queue do not wait). A row whose ACT is picked in the cycle of the decision, or is in the
+  // output register then (the hit tags follow one cycle later), is not seen.
   assign rd_row_fresh  = (fresh & hit_rd) != '0;
   assign wr_row_fresh  = (fresh & hit_wr) != '0;
 
