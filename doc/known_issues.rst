@@ -301,14 +301,6 @@ Weaknesses found by reasoning
   top-level tests do not check the monitor's fault output: the monitor's rank view or the
   test's rank setting is wrong; not analysed (seen on tree ``63f596d``, not run since).
 
-* The server-rdimm ``perf_*`` measurement window (20,000 cycles) holds no REF of a busy rank:
-  the refresh manager postpones up to 8 REFs of it, so ``perf_rw_crc`` (all traffic in rank 0)
-  measures none of rank 0's refresh. With a 60,000-cycle window (a scratch copy of the test) the
-  2:1 mix with write CRC gave 70.79 to 72.51 % on seeds 1, 4, 5 and 8 of this tree's scheduler,
-  below 75 %; the other perf figures were not measured with such a window (``doc/testplan.rst``,
-  "Performance targets and their measurement", says the window holds refreshes of every rank,
-  which is not true for a busy rank).
-
 Testbench:
 
 * The DDR4 device model's refresh rules (debt, tRFC, the REF count of the 2x / 4x mode and the
@@ -322,6 +314,23 @@ Testbench:
   them before the B would be reported as wrong data (not seen in the runs).
 * Some formal checkers guard a property by a setting that the proofs keep unchanged (refresh
   enabled since reset; read-queue reservations not changed while an entry is held).
+* Performance window and refresh: the window of the ``perf_*`` tests (20,000 cycles from 2,000
+  cycles after the first data) holds no REF of a rank that is busy through it, because the
+  refresh manager postpones up to 8 REFs of a busy rank (9 x tREFI, 28,080 cycles): in
+  ``perf_rw_crc`` (all of its traffic in rank 0) rank 0 had no REF from about cycle 1,580 to
+  24,200 (seeds 1, 4, 5 and 8), while the window runs from about 3,700 to 23,800, so the figures
+  leave out the busy rank's refresh (tRFC of 560 nCK per tREFI of 12,480 nCK, 4.5 %), which the
+  test plan means the window to hold. With a 60,000-cycle window (a scratch copy of
+  ``perf_rw_crc`` with the window as a plusarg, tree ``8a7ddf0``; from cycle 30,000 on one REF
+  per tREFI) the 2:1 figure is 75.24, 73.36, 72.95 and 73.78 % on seeds 1, 4, 5 and 8, below the
+  target on three of them; on tree ``35a69b1`` 72.51, 70.88, 70.79, 71.25 %. The other
+  ``perf_*`` tests share the window; not changed.
+* ``cim_block_dep``, row-field case: it changes the row of the n-th ACT after the injection is
+  armed and expects a dependent column command to be blocked, but a legal schedule may close
+  that ACT's row without a column command (8 to 13 % of the ACTs under ``perf_rw_crc``'s
+  traffic), and then nothing is blocked and the test fails. Seeds 1 to 8 at server-rdimm: 2 and
+  3 fail on tree ``35a69b1``, 6 and 7 on ``8a7ddf0`` (the lists hold seed 1, which passes on
+  both); the scheduler page, "2:1 read/write mix with write CRC".
 
 Checks not run
 --------------

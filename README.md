@@ -165,12 +165,13 @@ in both and are reported, and only an unexpected result fails the run (`doc/test
 ## Measured results
 
 Performance at server-rdimm, the test plan's DDR4-3200 timing set, refresh on (`perf_*`
-tests, `PERF` lines; `dv/run_tests.py --tier ci --only top.server_rdimm.perf_`, tree `061840b`):
+tests, `PERF` lines; `dv/run_tests.py --tier full --only top.server_rdimm.perf_`, tree
+`8a7ddf0`):
 
 | figure | target | measured | test |
 |---|---|---|---|
 | sequential reads from four ports, data-bus use | >= 90 % | 99.62 % (met) | perf_seq |
-| 2:1 read/write with write CRC, data-bus use | >= 75 % | 76.99 % (met) | perf_rw_crc |
+| 2:1 read/write with write CRC, data-bus use | >= 75 % | 75.74 to 79.69 % over seeds 1 to 8 (met) | perf_rw_crc |
 | random reads over two ranks, < 10 % row hits | >= 50 % | 85.26 % (met) | perf_rand2r |
 | idle row-hit clean read beyond the PHY read latency | <= 12 cycles | 10 cycles (met) | perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 20 cycles | 18 cycles (met) | perf_idle_lat |
@@ -178,7 +179,8 @@ tests, `PERF` lines; `dv/run_tests.py --tier ci --only top.server_rdimm.perf_`, 
 | beside it: largest wait, queue insertion to column command | <= 160 cycles | 245 cycles (missed; tree `35a69b1`) | perf_starve |
 
 At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refresh on
-(`dv/run_tests.py --only top.server_ddr5.ddr5_perf`, tree `ef69925`, the bank-hashed map):
+(`dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf`, tree `8a7ddf0`, the
+bank-hashed map):
 
 | figure | target | measured | test |
 |---|---|---|---|
