@@ -21,15 +21,15 @@ Each is listed in ``dv/tests/known_issues.txt``; "full list only" marks a run th
 test`` (the CI tier) does not hold and ``make regress`` does.
 
 * ``top.server_rdimm.perf_starve.s1.starve``: the starvation target, the largest wait from the
-  AXI handshake (AR, or the last W beat) to the column command less refresh, 520 cycles
-  against 160 with a starvation cap of 128 (reads 300, writes 520; ``dv/run_tests.py --tier
-  full --only perf_starve``, tree ``35a69b1``; seeds 2 and 3, the binary run alone: 524 and
-  507). The largest, a write, spent 457 cycles from its last W beat to its queue insert (in
-  the port and the arbiter, in front of the queues that the admission throttle holds at their
-  limit of pending entries) and 63 in the write queue; not fixed.
+  AXI handshake (AR, or the last W beat) to the column command less refresh, 530 cycles
+  against 160 with a starvation cap of 128 (``dv/run_tests.py --tier ci``, tree ``d39cf61``;
+  seeds 2 and 3, the binary run alone: 478 and 469; 520 on ``35a69b1``). On ``35a69b1`` the
+  largest, a write, spent 457 cycles from its last W beat to its queue insert (in the port and
+  the arbiter, in front of the queues that the admission throttle holds at their limit of
+  pending entries) and 63 in the write queue; not fixed.
 * ``top.server_rdimm.perf_starve.s1.starve_queue``: the largest wait from the queue insertion
-  to the column command less refresh, 245 cycles against 160 (reads 221, writes 245; same run;
-  seeds 2 and 3: 216 and 254); a starved write and a starved read of one bank and different
+  to the column command less refresh, 217 cycles against 160 (same run; seeds 2 and 3: 207 and
+  217; 245 on ``35a69b1``, before the read batch ends of the 2:1 mix); a starved write and a starved read of one bank and different
   rows close each other's row across batch switches (``doc/units/sched.rst``, "Starvation bound
   under full load"). A scheduler with a bank owner for starved entries, an immediate batch end
   and an aged pick class reached 179 to 195 cycles in three forms (trees ``f67ba07`` to
@@ -39,11 +39,11 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   5,988 queue inserts, all matched; scoreboard and storage) passes.
 * ``top.server_ddr5.ddr5_perf_starve.s1.starve``: the starvation target at server-ddr5, the
   largest wait from the AXI handshake to the column command less REFab time over both
-  subchannels, 405 cycles against 160 (reads 392, writes 405; same command and tree as
-  ``perf_starve``; seeds 2 and 3: 501 and 412); not fixed.
+  subchannels, 434 cycles against 160 (same command and tree as ``perf_starve``; seeds 2 and 3:
+  516 and 429; 405 on ``35a69b1``); not fixed.
 * ``top.server_ddr5.ddr5_perf_starve.s1.starve_queue``: the largest wait from the queue
-  insertion at server-ddr5, 165 cycles against 160 (reads 134, writes 165; seeds 2 and 3: 184
-  and 185); a starved miss behind a write's recovery takes about 40 cycles at DDR5, more than
+  insertion at server-ddr5, 163 cycles against 160 (seeds 2 and 3: 174 and 167; tree
+  ``d39cf61``; 165 on ``35a69b1``); a starved miss behind a write's recovery takes about 40 cycles at DDR5, more than
   the 32-cycle margin; not fixed. The test's own verdict
   (``top.server_ddr5.ddr5_perf_starve.s1``: 5,997 inserts, all matched) passes.
 * ``unit.sched.s1.starve``, ``unit.sched.s2.starve``, ``unit.sched.s3.starve``,
@@ -63,9 +63,9 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   to ``s4``, ``unit.sched5.s1`` to ``s8``); not fixed (``doc/units/sched.rst``, "Starvation
   bound under full load").
 * ``top.server_ddr5.ddr5_perf_rw.s1``: 2:1 read/write mix at server-ddr5 without write CRC
-  (DDR5 write CRC is not built): 72.00 to 73.50 % against 75 % over seeds 1 to 5 (seed 1:
-  72.22 %; tree ``35a69b1``, ``dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf_rw``
-  and the same binary with ``+TEST=ddr5_perf_rw +SEED=<n>``); read/write turnarounds and row
+  (DDR5 write CRC is not built): 72.93 to 74.79 % against 75 % over seeds 1 to 5 (seed 1:
+  73.19 %; tree ``d39cf61``, ``dv/run_tests.py --tier ci`` and the same binary with
+  ``+TEST=ddr5_perf_rw +SEED=<n>``; 72.00 to 73.50 % on ``35a69b1``); read/write turnarounds and row
   misses of the adaptive page policy at DDR5 (``doc/units/ddr5.rst``, "Performance at
   server-ddr5").
 * ``top.server_rdimm.cim_tim_sat.s4.CCD1`` and ``top.automotive_x8.cim_tim_sat.s4.CCD1``: with
@@ -94,11 +94,15 @@ Missed targets
 --------------
 
 * Starvation bound (cap 128, no request waits more than 160 cycles): the largest wait from
-  the AXI handshake is 520 cycles at server-rdimm and 405 at server-ddr5, and from the queue
-  insertion 245 and 165 (``perf_starve``, ``ddr5_perf_starve``, ``dv/run_tests.py --tier full
-  --only perf_starve``, tree ``35a69b1``, above); the scheduler benches miss the cap plus 32
+  the AXI handshake is 530 cycles at server-rdimm and 434 at server-ddr5, and from the queue
+  insertion 217 and 163 (``perf_starve``, ``ddr5_perf_starve``, ``dv/run_tests.py --tier ci``,
+  tree ``d39cf61``, above); the scheduler benches miss the cap plus 32
   cycles in every seed (``unit.sched``, ``unit.sched5``, above).
-* 2:1 read/write mix at server-ddr5: 72.00 to 73.50 % against 75 % (``ddr5_perf_rw``, above).
+* 2:1 read/write mix at server-ddr5: 72.93 to 74.79 % against 75 % (``ddr5_perf_rw``, above).
+* 2:1 read/write mix with write CRC at server-rdimm, with the busy rank's refresh inside the
+  window: ``perf_rw_crc`` meets 75 % on seeds 1 to 8 (75.74 to 79.69 %) with the test plan's
+  20,000-cycle window, which holds no REF of the busy rank; with a 60,000-cycle window that
+  holds them the figure is 72.95 to 75.24 % on seeds 1, 4, 5 and 8 ("Testbench" below).
 * CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
   not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
   CPU s; the CI tier of ``a797038`` at 2 jobs could not be run whole on the loaded host (its

@@ -330,6 +330,165 @@ table, which matches the rows above, and no failure line. ard_cim, ard_dfi_cmd a
 give the figures of ``099f9a2`` again: their files are the same in both trees (``git diff
 --stat 099f9a2 9c973c3`` lists only new DDR5 files and ``ard_pkg`` there).
 
+Run whole under the minimum port delays, tree ``d39cf61`` (a clone of that commit), ``make synth
+SYNTH_JOBS=4 SYNTH_TIMEOUT=7200`` started 2026-12-21 at 16:36 UTC with no layout running, ended
+17:17 UTC (41 minutes; host load 7 to 9 on 8 cores). Figures from each unit's ``summary.txt`` and
+the per-group lines of ``syn/run_unit.sh`` (columns as in the tables above):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - regs
+     - worst setup
+     - worst path (group, levels, start -> end)
+     - r2r slack (levels)
+     - hold
+     - status
+   * - ard_regs
+     - 15,401
+     - 2,461
+     - 1659.2
+     - r2r, 18, ``u_regfile.o_ureg_addr[5]`` -> ``u_regfile.o_cfg[1694]``
+     - 1659.2 (18)
+     - 8.2
+     - ok
+   * - ard_port
+     - 133,285
+     - 21,955
+     - 849.9
+     - i2r, 24, ``i_fs`` -> ``u_rd.u_tr_ram.o_rdata[10]``
+     - 1143.5 (27)
+     - -50.0
+     - negative-slack
+   * - ard_arb
+     - 38,043
+     - 5,264
+     - 485.1
+     - i2o, 20, ``i_wq_retire_idx[1]`` -> ``o_wr_ready[3]``
+     - 1123.8 (28)
+     - 1.2
+     - ok
+   * - ard_rdq
+     - 98,221
+     - 13,973
+     - 866.5
+     - i2o, 15, ``i_ins_addr[25]`` -> ``o_ins_hit``
+     - 1650.6 (16)
+     - 34.7
+     - ok
+   * - ard_wrq
+     - 120,125
+     - 22,158
+     - 847.8
+     - i2o, 15, ``i_retire_hold`` -> ``o_retire_idx[0]``
+     - 1649.3 (17)
+     - 16.5
+     - ok
+   * - ard_refresh
+     - 13,441
+     - 948
+     - 645.2
+     - i2r, 28, ``i_cfg[162]`` -> ``zq_cnt_r[18]``
+     - 853.8 (32)
+     - 1.2
+     - ok
+   * - ard_sched
+     - 123,934
+     - 2,895
+     - 208.9
+     - i2r, 38, ``i_rq_addr[1148]`` -> ``credit_r[2]``
+     - 566.0 (39)
+     - -17.4
+     - negative-slack
+   * - ard_timing
+     - 54,036
+     - 4,205
+     - 780.1
+     - i2r, 27, ``i_row_cmd[24]`` -> ``g_bank[57].u_pre.cnt_r[7]``
+     - 1176.4 (26)
+     - 1.2
+     - ok
+   * - ard_cim
+     - 82,698
+     - 12,380
+     - 261.9
+     - i2o, 30, ``i_col_cmd[43]`` -> ``o_irq_cim``
+     - 451.5 (42)
+     - -17.4
+     - negative-slack
+   * - ard_dfi_cmd
+     - 4,731
+     - 808
+     - 1198.1
+     - i2r, 16, ``i_tim[501]`` -> ``o_dfi_odt[3]``
+     - 1831.3 (12)
+     - -7.5
+     - negative-slack
+   * - ard_wrpath
+     - 69,668
+     - 10,952
+     - 926.1
+     - i2o, 13, ``i_col_cmd[38]`` -> ``o_rmw_done_valid``
+     - 1331.6 (15)
+     - 2.3
+     - ok
+   * - ard_rdret
+     - 134,250
+     - 10,986
+     - 763.3
+     - i2o, 17, ``i_ecc[14]`` -> ``o_rob_wr_data[152]``
+     - 1098.4 (31)
+     - 17.2
+     - ok
+   * - ard_errlog
+     - 13,059
+     - 1,607
+     - 1056.0
+     - i2o, 12, ``i_ureg_addr[11]`` -> ``o_reg_rdata[17]``
+     - 1565.8 (15)
+     - 8.2
+     - ok
+   * - ard_scrub
+     - 21,359
+     - 3,297
+     - 1146.6
+     - i2o, 8, ``i_ureg_addr[8]`` -> ``o_reg_rdata[0]``
+     - 1204.0 (24)
+     - 11.6
+     - ok
+   * - ard_dfi_seq
+     - 9,251
+     - 882
+     - 1047.9
+     - i2o, 11, ``i_ureg_addr[3]`` -> ``o_reg_rdata[18]``
+     - 1644.4 (14)
+     - 8.2
+     - ok
+   * - ard_safety
+     - 5,840
+     - 938
+     - 1035.2
+     - i2o, 11, ``i_ureg_addr[2]`` -> ``o_reg_rdata[10]``
+     - 1722.2 (13)
+     - 8.2
+     - ok
+
+Setup is met in every unit (worst +208.9 ps, ard_sched, which had +159.2 ps before the read
+batch ends of the 2:1 mix were added). The target fails: four units have a negative hold slack
+before placement, each on a path from an input port, which now may change right after the
+clock edge, through at most one gate into a capture pin, with ideal clocks and no wire: ard_port
+-50.0 ps (``i_rob_wr_slot[0]`` into the address pin of a reorder-buffer ``fakeregfile_64x64``,
+50.0 ps hold time), ard_sched -17.4 ps (``i_dfi[5]`` into ``gd_r``), ard_cim -17.4 ps
+(``i_rst_n`` into ``u_rules.g_ddr4.u_tcopy.o_dly[197]``, a synchronous reset) and ard_dfi_cmd
+-7.5 ps (``i_dfi[73]`` through one AOI21 into ``o_wrdata_mask[0]``) (the worst hold path of
+each unit's ``sta.log``; the number of violating endpoints is not reported); the flops' library
+hold time on these paths is 15.7 to 17.4 ps at the slow corner. With the earlier constraints the same paths had 500 ps of minimum input delay. The
+flow's hold repair after the clock tree and after global routing is what adds the delay
+(section "Layout (make pnr)"); the hold check of ``make synth`` is kept as it is. ard_cim's
+row is of the monitor as in that tree.
+
 The whole flow (floorplan to route) runs from the same configuration and SDC, one
 automotive-x8 unit at a time, with ``make pnr UNIT=<module>`` (section "Layout (make pnr)").
 

@@ -166,7 +166,7 @@ in both and are reported, and only an unexpected result fails the run (`doc/test
 
 Performance at server-rdimm, the test plan's DDR4-3200 timing set, refresh on (`perf_*`
 tests, `PERF` lines; `dv/run_tests.py --tier full --only top.server_rdimm.perf_`, tree
-`8a7ddf0`):
+`d39cf61`):
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -175,27 +175,32 @@ tests, `PERF` lines; `dv/run_tests.py --tier full --only top.server_rdimm.perf_`
 | random reads over two ranks, < 10 % row hits | >= 50 % | 85.26 % (met) | perf_rand2r |
 | idle row-hit clean read beyond the PHY read latency | <= 12 cycles | 10 cycles (met) | perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 20 cycles | 18 cycles (met) | perf_idle_lat |
-| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 520 cycles (missed; tree `35a69b1`) | perf_starve |
-| beside it: largest wait, queue insertion to column command | <= 160 cycles | 245 cycles (missed; tree `35a69b1`) | perf_starve |
+| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 530 cycles (missed) | perf_starve |
+| beside it: largest wait, queue insertion to column command | <= 160 cycles | 217 cycles (missed) | perf_starve |
+
+The 20,000-cycle window of the test plan holds no REF of a rank that is busy through it (the
+refresh manager postpones up to 8): with a 60,000-cycle window, which holds them, the 2:1 figure
+is 72.95 to 75.24 % on seeds 1, 4, 5 and 8 (tree `8a7ddf0`, a scratch copy of the test;
+`doc/known_issues.rst`).
 
 At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refresh on
-(`dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf`, tree `8a7ddf0`, the
+(`dv/run_tests.py --tier ci --only top.server_ddr5.ddr5_perf`, tree `d39cf61`, the
 bank-hashed map):
 
 | figure | target | measured | test |
 |---|---|---|---|
 | sequential reads from four ports | >= 90 % | 92.92 % (met) | ddr5_perf_seq |
 | random reads over two ranks, < 10 % row hits | >= 50 % | 82.14 % (met) | ddr5_perf_rand2r |
-| 2:1 read/write, without write CRC (not built) | >= 75 % | 72.00 to 73.50 % (missed; tree `35a69b1`, seeds 1 to 5) | ddr5_perf_rw |
+| 2:1 read/write, without write CRC (not built) | >= 75 % | 72.93 to 74.79 % (missed; seeds 1 to 5) | ddr5_perf_rw |
 | idle row-hit clean read beyond the PHY read latency | <= 13 cycles | 12 cycles (met) | ddr5_perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 21 cycles | 20 cycles (met) | ddr5_perf_idle_lat |
-| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 405 cycles (missed; tree `35a69b1`) | ddr5_perf_starve |
-| beside it: largest wait, queue insertion to column command | <= 160 cycles | 165 cycles (missed; tree `35a69b1`) | ddr5_perf_starve |
+| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 434 cycles (missed) | ddr5_perf_starve |
+| beside it: largest wait, queue insertion to column command | <= 160 cycles | 163 cycles (missed) | ddr5_perf_starve |
 
 The 2:1 figure: seed 1 by `dv/run_tests.py --build build --tier full --only
 top.server_ddr5.ddr5_perf_rw` (the runner of `make test`), seeds 2 to 5 by the same build's
 `build/top_server_ddr5/tb_top` with the runner's arguments and `+TEST=ddr5_perf_rw +SEED=<n>`:
-72.22, 73.50, 72.50, 72.48 and 72.00 %.
+73.19, 74.79, 73.51, 73.61 and 72.93 %.
 
 Decoder (`unit.ecc_dec`, one line into an empty decoder): clean line 0 added cycles, erasures
 only 6, slow path 7 to 8; erasure-only lines one per cycle, slow-path lines at most 4 cycles
