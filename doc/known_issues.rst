@@ -103,14 +103,12 @@ Missed targets
   window: ``perf_rw_crc`` meets 75 % on seeds 1 to 8 (75.74 to 79.69 %) with the test plan's
   20,000-cycle window, which holds no REF of the busy rank; with a 60,000-cycle window that
   holds them the figure is 72.95 to 75.24 % on seeds 1, 4, 5 and 8 ("Testbench" below).
-* CI time: the aim of about 9,000 CPU s for today's content (about 80 minutes on 2 cores) is
-  not shown. The last whole clean-clone ``bash .ci/run`` (tree ``3f82d73``, 8 jobs) took 12,516
-  CPU s; the CI tier of ``a797038`` at 2 jobs could not be run whole on the loaded host (its
-  first four builds: 5,077 CPU s, ``unit_cim`` 2,312 of it), and the changes measured since
-  (``unit_cim`` 394 CPU s, the runtime library compiled once, two repeating runs left to the
-  full list) have not been measured in one whole run. CI's 30 minutes on an idle 8-core host
-  are not shown either: every run so far shared its host (``doc/testplan.rst``, "CI and
-  regression").
+* CI time: the test target of tree ``d39cf61`` took 14,153 CPU s (117.9 minutes on 2 idle cores
+  by the runner's estimate; 3 jobs on the 8-core host at a load of 7 to 9 beside a layout and a
+  synthesis), so CI with lint, elab and formal is at its budget of 14,400 CPU s (120 minutes on 2
+  cores) and above its aim of about 9,000 CPU s; on a 2-core host it may not end within 120
+  minutes. Not reduced. CI's 30 minutes on an idle 8-core host are not shown: every run so far
+  shared its host (``doc/testplan.rst``, "CI and regression").
 * Release layout: under the present constraints (minimum port delays of 0, tree ``35a69b1``)
   ``make pnr`` has laid out 4 of the 16 automotive-x8 units with status ok (``ard_dfi_cmd``,
   ``ard_safety``, ``ard_rdq``, ``ard_wrq``); ``ard_errlog``, ``ard_scrub`` and ``ard_arb`` stop in

@@ -2351,6 +2351,16 @@ passed; 244 of 247 test runs passed, and ``perf_starve``, ``ddr5_perf_seq`` and 
 1 failed as listed then (the last was a bench fault, fixed since, ``doc/units/rdret.rst``); lint 412
 CPU s, test 11,607 (builds 7,039: server-ddr5
 
+The CI tier of tree ``d39cf61`` (the register limits and the read batch ends of the 2:1 mix
+merged; ``make lint JOBS=3``, then ``dv/run_tests.py --build build --tier ci --jobs 3
+--build-jobs 3`` on the 8-core host while a layout (4 threads) and ``make synth`` (4 jobs) shared
+it): lint passed; 290 runs, 299 verdicts, 287 passed and 12 failed, every failure listed in
+``dv/tests/known_issues.txt`` (the runner's exit status 0); test 14,153 CPU s (builds 4,607,
+simulations 9,546), 5,867 s of wall time; the runner's estimate 117.9 minutes on 2 idle cores and
+29.5 on 8 for the test target alone. Elab and formal were not run on that tree. The CPU figure
+was taken on a host at a load of 7 to 9 and is above the 9,000 CPU s aim; with lint, elab and
+formal it is at the 14,400 CPU s budget (known issues, "CI time").
+
 Formal and mutants:
 
 Formal (``make formal JOBS=2``, tree ``d2392fd``, through the flow slot on the shared host): every
