@@ -1115,9 +1115,10 @@ reports as an error (``DDR4 MODEL ERROR``):
   differing from A16..A14; C2..C0 not 0 or A12 = 0 on a column command; a command on an odd nCK
   with gear-down on;
 * timing: tRCD, tRP (also before REF, SRE and after auto-precharge), tRAS, tRC, tRTP, tWR
-  (auto-precharge included), tCCD_S/L, tRRD_S/L, tWTR_S/L, tFAW, tRFC, tXP, tXS, tMRD, tMOD,
-  tZQCS, tZQCL, tCKE, tXSDLL (reads after SRX), tPD (power-down longer than 9 x tREFI), the
-  data-bus rules above, and the refresh debt (only with ``check_refresh``, see below);
+  (auto-precharge included), tCCD_S/L (RD to RD, WR to WR), tRRD_S/L, tWTR_S/L, tFAW, tRFC,
+  tXP, tXS, tMRD, tMOD, tZQCS, tZQCL, tCKE, tXSDLL (reads after SRX), tPD (power-down longer
+  than 9 x tREFI), the data-bus rules above, and the refresh debt (only with
+  ``check_refresh``, see below);
 * fine granularity refresh and self-refresh (JEDEC DDR4 SDRAM standard, "Fine Granularity
   Refresh Mode" and "Self-Refresh Operation"): the REF count of a 2x (4x) mode a multiple of 2
   (4) when the mode changes (MR3 with ``fgr_from_mr``); after an SRX whose count at SRE was not,

@@ -179,8 +179,10 @@ Shadow state
   an auto-precharge closed it and by an RDA or a WRA. An ACT opens the bank; PRE, PREA (rank)
   and RDA/WRA close it (an RDA/WRA after an ACT of the same cycle closes it, one before it
   does not).
-* Per bank group of a rank: tRRD_L (ACT), tCCD_L (RD and WR), tWTR_L (WR to RD).
-* Per rank: tRRD_S, tFAW (window ends of the last four ACTs), tCCD_S, tWTR_S, a read bus
+* Per bank group of a rank: tRRD_L (ACT), tCCD_L from a RD (to a RD) and from a WR (to a WR),
+  tWTR_L (WR to RD).
+* Per rank: tRRD_S, tFAW (window ends of the last four ACTs), tCCD_S from a RD and from a WR
+  (as tCCD_L), tWTR_S, a read bus
   counter (RD of this rank after a RD or WR of another rank) and a write bus counter (WR of
   this rank after a RD of any rank, a WR of another rank, or a WR of this rank within its
   burst: 4 nCK, 5 with write CRC), tXP, tXS, tXSDLL, tZQ, tRFC, tMRD, tMOD, power-down entry after a
@@ -209,7 +211,9 @@ tRAS / tRTP / tWR      ACT to PRE: tRAS; RD to PRE: AL + tRTP; WR to PRE:       
                        least AL + CWL + 4 + tWR (+ wr_crc_dm) after the WR (tWR)
 tRRD_L / tRRD_S        ACT to ACT, same bank group / same rank                       group, rank
 tFAW                   fifth ACT after the first of four                             rank
-tCCD_L / tCCD_S        RD/WR to RD/WR: tCCD_L / tCCD_S, at least 4                   group, rank
+tCCD_L / tCCD_S        RD to RD and WR to WR: tCCD_L / tCCD_S, at least 4 (a WR      group, rank
+                       after a RD waits for the bus rule RD to WR, a RD after a WR
+                       for tWTR)
 tWTR_L / tWTR_S        WR to RD: CWL + 4 + tWTR (+ wr_crc_dm)                        group, rank
 bus                    WR to WR of the same rank: the burst, 4 (5 with write CRC);   rank
                        RD to RD of another rank: 4 + rtr_rd (+1 with 2 nCK read
@@ -323,6 +327,16 @@ the same way (its write latency between commands is AL + CWL).
 The monitor is never stricter than the standard's rules, so that a legal stream is never
 flagged: its write-CRC burst counts 4 nCK for tWR and tWTR (the test plan's "BL8 part"), where
 the timing engine adds the tenth beat, and its read-to-write rule has no read-preamble term.
+
+tCCD_S and tCCD_L are the DDR4 SDRAM standard's read-to-read and write-to-write spacings: a WR
+after a RD is ruled by the read-to-write turnaround (RD to WR >= RL + 4 + 2 - WL, test plan,
+"Data-bus rules"), a RD after a WR by tWTR. The monitor keeps one read and one write counter of each (loaded by a RD, checked
+by the next RD; loaded by a WR, checked by the next WR), as the timing engine and the device
+model do, so a RD waits tCCD from the last RD even when a WR came between them. With the DDR4
+values (4 to 8 nCK) every turnaround is longer than tCCD and the two readings agree; with
+``TIM_CCD_S`` or ``TIM_CCD_L`` above the turnarounds (up to the maximum, 63 nCK) a WR is legal
+before tCCD after a RD, and the monitor lets it pass (``cim_tim_sat`` with ``+CCD=1``). The DFI
+sequencer's MPR reads count as reads.
 
 Pair rules
 ----------
@@ -449,8 +463,8 @@ Decisions on the unit bench's findings
 The unit bench (``unit.cim``) found three kinds of disagreement between the monitor and its
 reference (the DDR4 device model's checkers). Each was decided against the DDR4 SDRAM standard
 (its timing definitions: WR to PRE = AL + CWL + BL/2 + tWR in nCK, with tWR_CRC_DM in place of
-tWR under write CRC; tRAS from ACT; tRRD_S/L by bank group; tCCD_S/L between column commands;
-at 1:4 each DFI phase is one nCK):
+tWR under write CRC; tRAS from ACT; tRRD_S/L by bank group; tCCD_S/L from RD to RD and from WR
+to WR; at 1:4 each DFI phase is one nCK):
 
 * Planted violations not flagged, or the report naming another command and rule: the bench was
   wrong. Its register write ended on a falling edge, so the next command waited for the

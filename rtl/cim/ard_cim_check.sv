@@ -417,9 +417,9 @@ module ard_cim_check
       col_tail_rule = RULE_TWTR_L;
     end else if (c_rd && at(cr.wtr, cp)) begin
       col_tail_rule = RULE_TWTR_S;
-    end else if (at(cg.ccd, cp)) begin
+    end else if (c_rd ? at(cg.ccd, cp) : at(cg.ccd_wr, cp)) begin
       col_tail_rule = RULE_TCCD_L;
-    end else if (at(cr.ccd, cp)) begin
+    end else if (c_rd ? at(cr.ccd, cp) : at(cr.ccd_wr, cp)) begin
       col_tail_rule = RULE_TCCD_S;
     end else if (c_rd ? at(cr.bus_rd, cp) : at(cr.bus_wr, cp)) begin
       col_tail_rule = RULE_BUS;

@@ -41,7 +41,7 @@ package ard_cim_pkg;
     nck_t rrd_l;
     nck_t faw;
     // bank group and rank: column (same rank)
-    nck_t ccd_s;     // RD/WR to RD/WR: tCCD_S, at least 4
+    nck_t ccd_s;     // RD to RD and WR to WR: tCCD_S, at least 4
     nck_t ccd_l;
     nck_t wtr_s;     // WR to RD: CWL + 4 + tWTR_S (+ wr_crc_dm)
     nck_t wtr_l;
@@ -169,7 +169,8 @@ package ard_cim_pkg;
 
   typedef struct packed {
     busy_t act;                 // ACT: tRRD_L
-    busy_t ccd;                 // RD/WR: tCCD_L
+    busy_t ccd;                 // RD: tCCD_L from a RD
+    busy_t ccd_wr;              // WR: tCCD_L from a WR
     busy_t wtr;                 // RD: tWTR_L
   } bg_st_t;
 
@@ -179,7 +180,8 @@ package ard_cim_pkg;
     logic  open_any;            // a bank of the rank is open
     busy_t act;                 // ACT: tRRD_S
     busy_t faw;                 // ACT: tFAW (the fourth-last ACT's window)
-    busy_t ccd;                 // RD/WR: tCCD_S
+    busy_t ccd;                 // RD: tCCD_S from a RD
+    busy_t ccd_wr;              // WR: tCCD_S from a WR
     busy_t wtr;                 // RD: tWTR_S
     busy_t bus_rd;              // RD: data bus after a burst of another rank
     busy_t bus_wr;              // WR: data bus after a read of any rank, a write of another

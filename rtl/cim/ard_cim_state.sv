@@ -2,8 +2,8 @@
 // Function: per bank open/idle with the open row and one counter per rule: tRC, tRP (from every
 // PRE/PREA to it, or from an auto-precharge: RDA/WRA + tRTP/tWR + tRP, and ACT + tRAS + tRP
 // when tRAS delays it), tRAS, tRCD, tRTP, tWR, WR to RDA; per bank group of a rank tRRD_L,
-// tCCD_L, tWTR_L; per rank tRRD_S, tFAW (the last four ACTs), tCCD_S, tWTR_S, the data-bus
-// rules across ranks, tXP, tXS, tZQ, tRFC, tMOD, tMRD, power-down entry, tCKE, the power-down
+// tCCD_L (RD to RD, WR to WR), tWTR_L; per rank tRRD_S, tFAW (the last four ACTs), tCCD_S (RD
+// to RD, WR to WR), tWTR_S, the data-bus rules across ranks, tXP, tXS, tZQ, tRFC, tMOD, tMRD, power-down entry, tCKE, the power-down
 // and self-refresh flags, the MPR mode (MRS to MR3), the REF owed between SRX and SRE and the
 // extra REFs of the 2x / 4x mode owed after SRX (none while a recovery has left the REF count
 // uncertain, i_ref_unsure). Every counter registers its per-phase verdict

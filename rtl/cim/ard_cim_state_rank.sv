@@ -1,12 +1,12 @@
 // ard_cim_state_rank: shadow state of one rank and its bank groups for the command integrity
 // monitor.
-// Function: per bank group tRRD_L, tCCD_L, tWTR_L; per rank tRRD_S, tFAW (the last four ACTs),
-// tCCD_S, tWTR_S, the data-bus rules across ranks, tXP, tXS, tXSDLL, tZQ, tRFC, tMOD, tMRD,
-// power-down entry, tCKE, the power-down and self-refresh flags, the REF owed between SRX and
-// SRE and the extra REFs of the 2x / 4x mode owed after SRX (none after an SRX while a
-// recovery has left the rank's REF count uncertain); the idle rule (tRP of every bank)
-// and the open flag of the rank from its banks' state. The load values come formed from
-// ard_cim_state.
+// Function: per bank group tRRD_L, tCCD_L (RD to RD, WR to WR), tWTR_L; per rank tRRD_S, tFAW
+// (the last four ACTs), tCCD_S (RD to RD, WR to WR), tWTR_S, the data-bus rules across ranks,
+// tXP, tXS, tXSDLL, tZQ, tRFC, tMOD, tMRD, power-down entry, tCKE, the power-down and
+// self-refresh flags, the REF owed between SRX and SRE and the extra REFs of the 2x / 4x mode
+// owed after SRX (none after an SRX while a recovery has left the rank's REF count
+// uncertain); the idle rule (tRP of every bank) and the open flag of the rank from its banks'
+// state. The load values come formed from ard_cim_state.
 // Updated only from the final commands that the monitor lets pass.
 // Latency: a command of cycle c is in o_rank / o_bg from cycle c+1.
 // Handshakes: none.
@@ -72,16 +72,31 @@ module ard_cim_state_rank
       .o_val  ()
     );
 
+    // tCCD_L holds between two reads and between two writes (a write after a read waits for
+    // the read-to-write turnaround, a read after a write for tWTR_L), as in the timing engine.
     ard_cim_cnt #(
       .W(GCW)
     ) u_ccd (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_ld_a (i_cmd.col_any && col_bg),
+      .i_ld_a (i_cmd.col_rd && col_bg),
       .i_val_a(i_ld.ccd_l),
       .i_ld_b (1'b0),
       .i_val_b('0),
       .o_busy (o_bg[g].ccd),
+      .o_val  ()
+    );
+
+    ard_cim_cnt #(
+      .W(GCW)
+    ) u_ccd_wr (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ld_a (i_cmd.col_wr && col_bg),
+      .i_val_a(i_ld.ccd_l),
+      .i_ld_b (1'b0),
+      .i_val_b('0),
+      .o_busy (o_bg[g].ccd_wr),
       .o_val  ()
     );
 
@@ -276,16 +291,30 @@ module ard_cim_state_rank
   // -------------------------------------------------------------------------------------------
   // Rank: column commands and the data bus
   // -------------------------------------------------------------------------------------------
+  // tCCD_S: read to read and write to write only, like tCCD_L above.
   ard_cim_cnt #(
     .W(GCW)
   ) u_ccd (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_ld_a (i_cmd.col_any && col_here),
+    .i_ld_a (i_cmd.col_rd && col_here),
     .i_val_a(i_ld.ccd_s),
     .i_ld_b (1'b0),
     .i_val_b('0),
     .o_busy (o_rank.ccd),
+    .o_val  ()
+  );
+
+  ard_cim_cnt #(
+    .W(GCW)
+  ) u_ccd_wr (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_ld_a (i_cmd.col_wr && col_here),
+    .i_val_a(i_ld.ccd_s),
+    .i_ld_b (1'b0),
+    .i_val_b('0),
+    .o_busy (o_rank.ccd_wr),
     .o_val  ()
   );
 

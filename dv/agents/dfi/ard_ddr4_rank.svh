@@ -25,11 +25,10 @@ class ard_ddr4_rank;
   // Bank group and rank history
   longint      t_act_bg[4];
   longint      t_act_any;
-  longint      t_col_bg[4];
-  longint      t_col_any;
-  longint      t_wrc_bg[4];    // last write per bank group (for tWTR)
+  longint      t_rdc_bg[4];    // last read per bank group (for tCCD_L)
+  longint      t_wrc_bg[4];    // last write per bank group (for tWTR and tCCD_L)
   longint      t_wrc_any;
-  longint      t_rdc_any;      // last read of the rank (for power-down entry)
+  longint      t_rdc_any;      // last read of the rank (for tCCD_S and power-down entry)
   longint      act_hist[$];    // the last four ACT times (tFAW)
   longint      t_ref_end;      // REF + tRFC
   longint      t_last_ref;
@@ -78,11 +77,10 @@ class ard_ddr4_rank;
     end
     for (int g = 0; g < 4; g++) begin
       t_act_bg[g] = NEVER;
-      t_col_bg[g] = NEVER;
+      t_rdc_bg[g] = NEVER;
       t_wrc_bg[g] = NEVER;
     end
     t_act_any  = NEVER;
-    t_col_any  = NEVER;
     t_wrc_any  = NEVER;
     t_rdc_any  = NEVER;
     act_hist.delete();
@@ -273,22 +271,28 @@ class ard_ddr4_rank;
     end
     if (!open[b]) viol("STATE", $sformatf("%s to closed bank %0d", name, b), t);
     else need(t, t_act[b], longint'(cfg.rcd) - longint'(cfg.al), "tRCD", {name, " after ACT"});
-    need(t, t_col_bg[bg], cfg.ccd_l, "tCCD_L", {name, " after a column command of the BG"});
-    need(t, t_col_any, cfg.ccd_s, "tCCD_S", {name, " after a column command of the rank"});
+    // tCCD_S / tCCD_L hold between two reads and between two writes; a write after a read waits
+    // for the read-to-write turnaround (the bus checks), a read after a write for tWTR.
+    if (is_wr) begin
+      need(t, t_wrc_bg[bg], cfg.ccd_l, "tCCD_L", {name, " after a WR of the BG"});
+      need(t, t_wrc_any, cfg.ccd_s, "tCCD_S", {name, " after a WR of the rank"});
+    end else begin
+      need(t, t_rdc_bg[bg], cfg.ccd_l, "tCCD_L", {name, " after a RD of the BG"});
+      need(t, t_rdc_any, cfg.ccd_s, "tCCD_S", {name, " after a RD of the rank"});
+    end
     if (!is_wr) begin
       wr_end = cfg.wl_cmd() + 4 + cfg.crc_add();
       need(t, t_wrc_bg[bg], wr_end + cfg.wtr_l, "tWTR_L", "RD after WR of the bank group");
       need(t, t_wrc_any, wr_end + cfg.wtr_s, "tWTR_S", "RD after WR of the rank");
     end
-    t_col_bg[bg] = t;
-    t_col_any    = t;
     if (is_wr) begin
       t_wr[b]      = t;
       t_wrc_bg[bg] = t;
       t_wrc_any    = t;
     end else begin
-      t_rd[b]   = t;
-      t_rdc_any = t;
+      t_rd[b]      = t;
+      t_rdc_bg[bg] = t;
+      t_rdc_any    = t;
     end
     if (ap && open[b]) begin
       // Internal precharge: RDA after tRTP (and not before tRAS), WRA after the write recovery.

@@ -47,9 +47,8 @@ class ard_cim_tb_gen;
   longint      t_act_bg[MAX_RANKS][4];
   longint      t_act_rk[MAX_RANKS];
   longint      faw_q[MAX_RANKS][$];
-  longint      t_col_bg[MAX_RANKS][4];
-  longint      t_col_rk[MAX_RANKS];
-  longint      t_wrc_bg[MAX_RANKS][4];
+  longint      t_rdc_bg[MAX_RANKS][4];  // last RD/RDA of the bank group (tCCD_L)
+  longint      t_wrc_bg[MAX_RANKS][4];  // last WR/WRA of the bank group (tCCD_L, tWTR_L)
   longint      t_wrc_rk[MAX_RANKS];
   longint      t_rdc_rk[MAX_RANKS];
   longint      t_rd_any;               // last RD/RDA of any rank
@@ -109,12 +108,11 @@ class ard_cim_tb_gen;
       end
       for (int g = 0; g < 4; g++) begin
         t_act_bg[r][g] = NEG;
-        t_col_bg[r][g] = NEG;
+        t_rdc_bg[r][g] = NEG;
         t_wrc_bg[r][g] = NEG;
       end
       faw_q[r].delete();
       t_act_rk[r] = NEG;
-      t_col_rk[r] = NEG;
       t_wrc_rk[r] = NEG;
       t_rdc_rk[r] = NEG;
       t_ref[r]    = NEG;
@@ -305,8 +303,15 @@ class ard_cim_tb_gen;
                  RULE_TWR);
           end
         end
-        need(rules, short, n, t_col_bg[r][g], cfg.ccd_l, RULE_TCCD_L);
-        need(rules, short, n, t_col_rk[r], cfg.ccd_s, RULE_TCCD_S);
+        // tCCD_S / tCCD_L: RD to RD and WR to WR (doc/units/cim.rst, "Rules"); a WR after a RD
+        // is held by the read-to-write rule below, a RD after a WR by tWTR.
+        if (is_wr) begin
+          need(rules, short, n, t_wrc_bg[r][g], cfg.ccd_l, RULE_TCCD_L);
+          need(rules, short, n, t_wrc_rk[r], cfg.ccd_s, RULE_TCCD_S);
+        end else begin
+          need(rules, short, n, t_rdc_bg[r][g], cfg.ccd_l, RULE_TCCD_L);
+          need(rules, short, n, t_rdc_rk[r], cfg.ccd_s, RULE_TCCD_S);
+        end
         if (!is_wr) begin
           wend = cfg.wl_cmd() + 4 + cfg.crc_add();
           need(rules, short, n, t_wrc_bg[r][g], wend + cfg.wtr_l, RULE_TWTR_L);
@@ -392,16 +397,15 @@ class ard_cim_tb_gen;
       CMD_RD, CMD_RDA, CMD_WR, CMD_WRA: begin
         is_wr          = c.cmd == CMD_WR || c.cmd == CMD_WRA;
         extra_owed[r]  = 0;
-        t_col_bg[r][g] = n;
-        t_col_rk[r]    = n;
         if (is_wr) begin
           t_wr[r][b]     = n;
           t_wrc_bg[r][g] = n;
           t_wrc_rk[r]    = n;
         end else begin
-          t_rd[r][b]  = n;
-          t_rdc_rk[r] = n;
-          t_rd_any    = n;
+          t_rd[r][b]     = n;
+          t_rdc_bg[r][g] = n;
+          t_rdc_rk[r]    = n;
+          t_rd_any       = n;
         end
         b_s.push_back(n + (is_wr ? cfg.wl() : cfg.rl()));
         b_e.push_back(b_s[$] + (is_wr ? cfg.wr_burst_nck() : 4));
@@ -728,8 +732,7 @@ class ard_cim_tb_gen;
     t_act_bg = s.t_act_bg;
     t_act_rk = s.t_act_rk;
     for (int r = 0; r < MAX_RANKS; r++) faw_q[r] = s.faw_q[r];
-    t_col_bg = s.t_col_bg;
-    t_col_rk = s.t_col_rk;
+    t_rdc_bg = s.t_rdc_bg;
     t_wrc_bg = s.t_wrc_bg;
     t_wrc_rk = s.t_wrc_rk;
     t_rdc_rk = s.t_rdc_rk;
