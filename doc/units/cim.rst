@@ -157,9 +157,14 @@ shared counters with tags.
 Counter widths are those of the delays of the saturated timing copy. Each timing value is
 taken at most at its maximum of the timing engine's page ("Legal ranges": 63, 127 for tFAW, 255
 for tRAS, tRC, tMOD and tZQCS, 2047 for tRFC, tXS and tZQCL; tRFC2 and tRFC4 of ``REF_RFC`` take
-tRFC's, PL that of the other latencies), once, where the copy is unpacked: a register value
-above its maximum is the maximum, never wrapped, as for every other reader of the timing
-registers; the parity covers the register words as written. With the maxima every
+tRFC's), once, where the copy is unpacked: a register value above its maximum is the maximum,
+never wrapped, as for every other reader of the timing registers; the parity covers the
+register words as written. The maxima are the one table of the register package
+(``TIM_CFG_MAX`` in ``ard_csr_pkg``) with which the register file saturates every value at
+write time; the monitor saturates its copy itself (``tim_lim`` of ``ard_cim_pkg``), so that its
+checks do not rest on the register file. PL has no maximum in that table (the field); the
+monitor takes it at the latencies' maximum (63), so that the power-down entry delays fit their
+counter (DDR4's PL is 4 to 8 nCK; above 63 the monitor is less strict, never stricter). With the maxima every
 delay fits its counter (checked at elaboration): 9 bits per bank (up to 507 nCK; the longest
 delay 319 nCK), 8 bits per bank group and for the rank's ACT, column, bus and tCKE counters (up
 to 251 nCK; the longest 193 nCK), 9 bits for power-down entry, 12 bits for tRFC, tXS, tXP, tZQ,

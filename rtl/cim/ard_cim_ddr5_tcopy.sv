@@ -97,46 +97,27 @@ module ard_cim_ddr5_tcopy
   assign o_par_new = par_new_r;
 
   // ---------------------------------------------------------------------------------------------
-  // Fields of the copy, saturated at the legal maxima of the DDR5 timing engine's page ("Legal
-  // ranges"): a value above its maximum is taken as the maximum, never wrapped, as the
-  // register file gives it to the scheduler and the timing engine. tRFCsb, tREFSBRD and tREFI
-  // have no maximum there (no rule of this monitor reads them).
+  // Fields of the copy, saturated at the legal maxima of the register package's table
+  // D5_TIM_CFG_MAX (the DDR5 timing engine's page, "Legal ranges"), with which the register file
+  // saturates every value at write time. The copy saturates on its own, at the same maxima: a
+  // value above its maximum is taken as the maximum, never wrapped. tRFCsb, tREFSBRD and tREFI
+  // have no maximum in the table (the field; no rule of this monitor reads them).
   // ---------------------------------------------------------------------------------------------
-  localparam word_t MAX_SHORT = word_t'(127);  // latencies, bank, group, column, mode registers
-  localparam word_t MAX_MID = word_t'(255);  // tRAS, tRC, tFAW
-  localparam word_t MAX_LONG = word_t'(2047);  // tRFC
-
-  function automatic word_t lim(input word_t value, input word_t max);
-    return (value > max) ? max : value;
-  endfunction
+  if (D5_TIM_W != ard_pkg::TIM_W) begin : g_word_check
+    $error("ard_cim_ddr5_tcopy: the DDR5 timing values are not as wide as tim_lim's");
+  end
 
   function automatic d5_tim_cfg_t tim_sat(input d5_tim_cfg_t t);
+    logic [NUM_VAL-1:0][D5_TIM_W-1:0] v;
+    logic [NUM_VAL-1:0][D5_TIM_W-1:0] m;
     d5_tim_cfg_t s;
-    s           = t;
-    s.cl        = lim(t.cl, MAX_SHORT);
-    s.cwl       = lim(t.cwl, MAX_SHORT);
-    s.rcd       = lim(t.rcd, MAX_SHORT);
-    s.rp        = lim(t.rp, MAX_SHORT);
-    s.ras       = lim(t.ras, MAX_MID);
-    s.rc        = lim(t.rc, MAX_MID);
-    s.rtp       = lim(t.rtp, MAX_SHORT);
-    s.wr        = lim(t.wr, MAX_SHORT);
-    s.ccd_s     = lim(t.ccd_s, MAX_SHORT);
-    s.ccd_l     = lim(t.ccd_l, MAX_SHORT);
-    s.ccd_l_wr  = lim(t.ccd_l_wr, MAX_SHORT);
-    s.ccd_s_wr  = lim(t.ccd_s_wr, MAX_SHORT);
-    s.wtr_s     = lim(t.wtr_s, MAX_SHORT);
-    s.wtr_l     = lim(t.wtr_l, MAX_SHORT);
-    s.rtw_extra = lim(t.rtw_extra, MAX_SHORT);
-    s.rrd_s     = lim(t.rrd_s, MAX_SHORT);
-    s.rrd_l     = lim(t.rrd_l, MAX_SHORT);
-    s.faw       = lim(t.faw, MAX_MID);
-    s.ppd       = lim(t.ppd, MAX_SHORT);
-    s.rtr_rd    = lim(t.rtr_rd, MAX_SHORT);
-    s.rtr_wr    = lim(t.rtr_wr, MAX_SHORT);
-    s.rfc       = lim(t.rfc, MAX_LONG);
-    s.mrd       = lim(t.mrd, MAX_SHORT);
-    s.mrw       = lim(t.mrw, MAX_SHORT);
+    s = t;
+    v = t[$bits(d5_tim_cfg_t)-1-:NUM_VAL*D5_TIM_W];
+    m = D5_TIM_CFG_MAX[$bits(d5_tim_cfg_t)-1-:NUM_VAL*D5_TIM_W];
+    for (int i = 0; i < NUM_VAL; i++) begin
+      v[i] = tim_lim(v[i], m[i]);
+    end
+    s[$bits(d5_tim_cfg_t)-1-:NUM_VAL*D5_TIM_W] = v;
     return s;
   endfunction
 
@@ -164,12 +145,21 @@ module ard_cim_ddr5_tcopy
   // bank counters WRA to ACT (CWL + 8 + tWR + tRP) and ACT + tRAS + tRP; group and rank
   // counters RD to WR (CL + 8 + rtw_extra + 1) and WR to RD (CWL + 8 + tWTR, or + rtr_rd + 1
   // across ranks), tFAW.
-  localparam int unsigned LONG_BANK = 3 * int'(MAX_SHORT) + D5_BURST_NCK;
-  localparam int unsigned LONG_RAS_RP = int'(MAX_MID) + int'(MAX_SHORT);
-  localparam int unsigned LONG_GROUP = 2 * int'(MAX_SHORT) + D5_BURST_NCK + 1;
+  function automatic int unsigned imax(input int unsigned a, input int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  localparam d5_tim_cfg_t TMAX = D5_TIM_CFG_MAX;
+  localparam int unsigned LONG_BANK = int'(TMAX.cwl) + D5_BURST_NCK + int'(TMAX.wr) + int'(TMAX.rp);
+  localparam int unsigned LONG_RAS_RP = int'(TMAX.ras) + int'(TMAX.rp);
+  localparam int unsigned LONG_RTW = int'(TMAX.cl) + D5_BURST_NCK + int'(TMAX.rtw_extra) + 1;
+  localparam int unsigned LONG_WTR = int'(TMAX.cwl) + D5_BURST_NCK + imax(
+      imax(int'(TMAX.wtr_s), int'(TMAX.wtr_l)), int'(TMAX.rtr_rd) + 1
+  );
+  localparam int unsigned LONG_GROUP = imax(LONG_RTW, LONG_WTR);
 
   if ((LONG_BANK > (1 << BCW)) || (LONG_RAS_RP > (1 << BCW)) ||
-      (LONG_GROUP > (1 << D5_GCW)) || (int'(MAX_MID) > (1 << D5_GCW))) begin : g_width_check
+      (LONG_GROUP > (1 << D5_GCW)) || (int'(TMAX.faw) > (1 << D5_GCW))) begin : g_width_check
     $error("ard_cim_ddr5_tcopy: a delay of the legal maxima does not fit its counter");
   end
 

@@ -144,6 +144,15 @@ package ard_cim_pkg;
     return (v > nck_t'(CYCLE_NCK)) ? v - nck_t'(CYCLE_NCK) : '0;
   endfunction
 
+  // A timing value at most max: a value above it is max, never wrapped. Both monitors (DDR4 and
+  // DDR5) saturate their own copy of the timing registers with it, at the maxima of the register
+  // packages (TIM_CFG_MAX, D5_TIM_CFG_MAX), whatever the register file stored, so that their
+  // checks do not rest on the register file's saturation.
+  function automatic logic [TIM_W-1:0] tim_lim(input logic [TIM_W-1:0] value,
+                                               input logic [TIM_W-1:0] max);
+    return (value > max) ? max : value;
+  endfunction
+
   // Per-phase verdict of one counter (registered): busy[q] is set when a command on phase q of
   // this cycle is too early for the counter's constraint.
   typedef logic [DFI_PHASES-1:0] busy_t;

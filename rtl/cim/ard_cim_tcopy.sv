@@ -141,56 +141,34 @@ module ard_cim_tcopy
   assign o_par_err = |bad_r;
   assign o_par_new = par_new_r;
 
-  // Legal maxima of the timing values (the timing engine's page, "Legal ranges"): a register
-  // value above its maximum is taken as the maximum, never wrapped, as the register file gives
-  // it to the scheduler and the timing engine. tRFC2 and tRFC4 (REF_RFC) take tRFC's maximum
-  // (the refresh manager hands them to the timing engine as its tRFC), PL that of the other
-  // latencies. tREFI has none (the refresh manager's; not read here); REF_XSDLL has none
-  // either and is saturated at its counter below.
-  localparam logic [TIM_W-1:0] MAX_SHORT = TIM_W'(63);  // latencies, bank, group, column
-  localparam logic [TIM_W-1:0] MAX_FAW = TIM_W'(127);
-  localparam logic [TIM_W-1:0] MAX_MID = TIM_W'(255);  // tRAS, tRC, tMOD, tZQCS
-  localparam logic [TIM_W-1:0] MAX_LONG = TIM_W'(2047);  // tRFC, tXS, tZQCL
-
-  function automatic logic [TIM_W-1:0] lim(input logic [TIM_W-1:0] value,
-                                           input logic [TIM_W-1:0] max);
-    return (value > max) ? max : value;
+  // Legal maxima of the timing values: the register package's table TIM_CFG_MAX (the timing
+  // engine's page, "Legal ranges"), with which the register file saturates every value at
+  // write time. The copy saturates on its own, at the same maxima: a value above its maximum is
+  // taken as the maximum, never wrapped. PL has no maximum in the table (the field); the
+  // monitor takes it at the latencies' maximum (CL's), so that the power-down entry delays fit
+  // their counter (DDR4's PL is 4 to 8 nCK; above that maximum the monitor is less strict, never
+  // stricter). tRFC2 and tRFC4 (REF_RFC) take tRFC's maximum, as in the register file; tREFI
+  // is not read here; REF_XSDLL has no maximum and is saturated at its counter below.
+  function automatic tim_cfg_t cim_tim_max();
+    tim_cfg_t m;
+    m    = TIM_CFG_MAX;
+    m.pl = TIM_CFG_MAX.cl;
+    return m;
   endfunction
 
+  localparam tim_cfg_t TIM_MAX = cim_tim_max();
+
   function automatic tim_cfg_t tim_sat(input tim_cfg_t t);
+    logic [NUM_TIM_VALUES-1:0][TIM_W-1:0] v;
+    logic [NUM_TIM_VALUES-1:0][TIM_W-1:0] m;
     tim_cfg_t s;
-    s           = t;
-    s.cl        = lim(t.cl, MAX_SHORT);
-    s.cwl       = lim(t.cwl, MAX_SHORT);
-    s.al        = lim(t.al, MAX_SHORT);
-    s.pl        = lim(t.pl, MAX_SHORT);
-    s.rcd       = lim(t.rcd, MAX_SHORT);
-    s.rp        = lim(t.rp, MAX_SHORT);
-    s.ras       = lim(t.ras, MAX_MID);
-    s.rc        = lim(t.rc, MAX_MID);
-    s.rtp       = lim(t.rtp, MAX_SHORT);
-    s.wr        = lim(t.wr, MAX_SHORT);
-    s.ccd_s     = lim(t.ccd_s, MAX_SHORT);
-    s.ccd_l     = lim(t.ccd_l, MAX_SHORT);
-    s.rrd_s     = lim(t.rrd_s, MAX_SHORT);
-    s.rrd_l     = lim(t.rrd_l, MAX_SHORT);
-    s.wtr_s     = lim(t.wtr_s, MAX_SHORT);
-    s.wtr_l     = lim(t.wtr_l, MAX_SHORT);
-    s.faw       = lim(t.faw, MAX_FAW);
-    s.rfc       = lim(t.rfc, MAX_LONG);
-    s.xp        = lim(t.xp, MAX_SHORT);
-    s.xs        = lim(t.xs, MAX_LONG);
-    s.mrd       = lim(t.mrd, MAX_SHORT);
-    s.mod       = lim(t.mod, MAX_MID);
-    s.zqcs      = lim(t.zqcs, MAX_MID);
-    s.zqcl      = lim(t.zqcl, MAX_LONG);
-    s.cke       = lim(t.cke, MAX_SHORT);
-    s.cksre     = lim(t.cksre, MAX_SHORT);
-    s.cksrx     = lim(t.cksrx, MAX_SHORT);
-    s.rtr_rd    = lim(t.rtr_rd, MAX_SHORT);
-    s.rtr_wr    = lim(t.rtr_wr, MAX_SHORT);
-    s.rtw_extra = lim(t.rtw_extra, MAX_SHORT);
-    s.wr_crc_dm = lim(t.wr_crc_dm, MAX_SHORT);
+    s = t;
+    v = t[$bits(tim_cfg_t)-1-:NUM_TIM_VALUES*TIM_W];
+    m = TIM_MAX[$bits(tim_cfg_t)-1-:NUM_TIM_VALUES*TIM_W];
+    for (int i = 0; i < NUM_TIM_VALUES; i++) begin
+      v[i] = tim_lim(v[i], m[i]);
+    end
+    s[$bits(tim_cfg_t)-1-:NUM_TIM_VALUES*TIM_W] = v;
     return s;
   endfunction
 
@@ -244,8 +222,8 @@ module ard_cim_tcopy
     sched_r.wr_retire_dly    = word_r[W_SCHED+2][11:0];
     refr_r                   = '0;
     refr_r.fgr_mode          = fgr_mode_e'(word_r[W_REF][REF_CTRL_FGR_LSB+:2]);
-    refr_r.rfc2              = lim(word_r[W_REF+1][TIM_W-1:0], MAX_LONG);
-    refr_r.rfc4              = lim(word_r[W_REF+1][2*TIM_W-1:TIM_W], MAX_LONG);
+    refr_r.rfc2              = tim_lim(word_r[W_REF+1][TIM_W-1:0], TIM_MAX.rfc);
+    refr_r.rfc4              = tim_lim(word_r[W_REF+1][2*TIM_W-1:TIM_W], TIM_MAX.rfc);
     refr_r.xsdll             = word_r[W_REF+2][15:0];
   end
 
@@ -262,17 +240,29 @@ module ard_cim_tcopy
   localparam nck_t GMAX = nck_t'((1 << GCW) - 1 - CYCLE_NCK);
   localparam nck_t RMAX = nck_t'((1 << RCW) - 1 - CYCLE_NCK);
   localparam nck_t BURST = nck_t'(BURST_BEATS / 2);
+  function automatic int unsigned imax(input int unsigned a, input int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
   // The longest delays of the maxima: bank counters WRA to ACT (AL + CWL + 4 + tWR + wr_crc_dm
   // + tRP) and ACT + tRAS + tRP; group and rank counters WR to RD (CWL + 4 + tWTR +
   // wr_crc_dm) and RD to WR (CL + 4 + 2 + rtw_extra + 1); rank busy counters tRFC, tXS, tZQCL.
-  localparam int unsigned LONG_BANK = 5 * int'(MAX_SHORT) + int'(BURST_BEATS / 2);
-  localparam int unsigned LONG_RAS_RP = int'(MAX_MID) + int'(MAX_SHORT);
-  localparam int unsigned LONG_GROUP = 3 * int'(MAX_SHORT) + int'(BURST_BEATS / 2);
-  localparam int unsigned LONG_RTW = 2 * int'(MAX_SHORT) + int'(BURST_BEATS / 2) + 3;
+  localparam int unsigned LONG_BANK = int'(TIM_MAX.al) + int'(TIM_MAX.cwl) + int'(TIM_MAX.wr) +
+                                      int'(TIM_MAX.wr_crc_dm) + int'(TIM_MAX.rp) +
+                                      int'(BURST_BEATS / 2);
+  localparam int unsigned LONG_RAS_RP = int'(TIM_MAX.ras) + int'(TIM_MAX.rp);
+  localparam int unsigned LONG_GROUP = int'(TIM_MAX.cwl) + imax(
+      int'(TIM_MAX.wtr_s), int'(TIM_MAX.wtr_l)
+  ) + int'(TIM_MAX.wr_crc_dm) + int'(BURST_BEATS / 2);
+  localparam int unsigned LONG_RTW = int'(TIM_MAX.cl) + int'(TIM_MAX.rtw_extra) +
+                                     int'(BURST_BEATS / 2) + 3;
+  localparam int unsigned LONG_RANK = imax(
+      imax(int'(TIM_MAX.rfc), int'(TIM_MAX.xs)), int'(TIM_MAX.zqcl)
+  );
 
   if ((LONG_BANK > int'(BMAX)) || (LONG_RAS_RP > int'(BMAX)) || (LONG_GROUP > int'(GMAX)) ||
-      (LONG_RTW > int'(GMAX)) || (int'(MAX_FAW) > int'(GMAX)) ||
-      (int'(MAX_LONG) > int'(RMAX))) begin : g_width_check
+      (LONG_RTW > int'(GMAX)) || (int'(TIM_MAX.faw) > int'(GMAX)) ||
+      (LONG_RANK > int'(RMAX))) begin : g_width_check
     $error("ard_cim_tcopy: a delay of the legal maxima does not fit its counter");
   end
 
