@@ -352,7 +352,12 @@ PDE, PDX, SRE, SRX) and a column command of the same rank in one cycle are a vio
 later one (every such delay exceeds 3 nCK); an ACT followed by a column command to its bank is
 checked against tRCD - AL in phases; a PRE followed by a column command to its bank makes it a
 column command to a closed bank; a column command followed by a PRE of its bank is checked
-against tRTP/tWR; a column command followed by an ACT to its bank is a violation.
+against tRTP/tWR; a column command followed by an ACT to its bank is a violation. A PRE or
+PREA after an issued RDA or WRA of the cycle sees the column command's bank closed by its
+auto-precharge, as a later cycle sees it ("Auto-precharge, write recovery and PRE to a closed
+bank"): after an RDA the bank takes no tWR check of an earlier WR, after a WRA no tRTP check of
+an earlier RD. The row check forms its tWR / tRTP verdict both ways side by side, and the
+column command's verdict selects at the end.
 
 Rule priority
 -------------

@@ -171,6 +171,16 @@ RANK_SW (35)        RD after a RD (rd2rd_r) or a WR (wr2rd_r) of another rank; W
 Two-cycle commands: ACT, RD, RDA, WR, WRA, MRW, MRR take their phase and the next one; REFab,
 REFsb, PREpb, PREab, PREsb and NOP take one phase.
 
+A precharge of a bank closed by RDA or WRA follows the DDR4 monitor's decision
+(``doc/units/cim.rst``, "Auto-precharge, write recovery and PRE to a closed bank"): before the
+auto-precharge has started it is early by tRAS, and by tRTP from the RDA (tWR from the WRA);
+the write recovery of an earlier WR does not delay an RDA's auto-precharge (an RDA inside it is
+a TWR violation of the RDA), so a bank closed by an RDA takes no tWR check and one closed by a
+WRA no tRTP check. A precharge after an issued RDA/WRA of the same cycle to a bank it covers
+sees that bank closed by it, as a later cycle does: a PREpb on phase 3 after an RDA of its bank
+on phase 0, inside the write recovery of an earlier WR of the bank, is reported as TRTP, in the
+same cycle as in a later one.
+
 Rule priority
 -------------
 

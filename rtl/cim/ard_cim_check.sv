@@ -121,11 +121,15 @@ module ard_cim_check
   logic          prea_ras_bad;
   logic          prea_twr_bad;
   logic          prea_rtp_bad;
+  logic          prea_twr_xcol;  // prea_twr_bad without the column command's bank
+  logic          prea_rtp_xcol;
 
   always_comb begin
-    prea_ras_bad = 1'b0;
-    prea_twr_bad = 1'b0;
-    prea_rtp_bad = 1'b0;
+    prea_ras_bad  = 1'b0;
+    prea_twr_bad  = 1'b0;
+    prea_rtp_bad  = 1'b0;
+    prea_twr_xcol = 1'b0;
+    prea_rtp_xcol = 1'b0;
     for (int b = 0; b < NB; b++) begin
       b_act_rc[b] = at(i_bank[b].act_rc, rp);
       b_act_rp[b] = at(i_bank[b].act_rp, rp);
@@ -145,6 +149,10 @@ module ard_cim_check
         prea_ras_bad |= b_ras[b];
         prea_twr_bad |= b_wr[b];
         prea_rtp_bad |= b_rtp[b];
+        if (col_bidx != BIDX_W'(b)) begin
+          prea_twr_xcol |= b_wr[b];
+          prea_rtp_xcol |= b_rtp[b];
+        end
       end
     end
   end
@@ -163,8 +171,12 @@ module ard_cim_check
   logic  r_mod_cmd;   // every command but MRS, PDX, SRX waits for tMOD
   logic  r_code_ok;
   logic  r_mpr_ok;    // allowed in MPR mode: MRS, REF
-  logic  row_base_viol;
+  logic  row_early_viol;  // every rule of the row command before tWR and tRTP
+  rule_t row_early_rule;
+  logic  row_base_viol;   // against the shadow state alone
   rule_t row_base_rule;
+  logic  row_ap_viol;     // after an issued RDA/WRA of this cycle that the precharge covers
+  rule_t row_ap_rule;
 
   always_comb begin
     r_act      = (i_row.cmd == CMD_ACT);
@@ -182,78 +194,68 @@ module ard_cim_check
   end
 
   always_comb begin
-    row_base_viol = 1'b1;
-    row_base_rule = RULE_NONE;
+    row_early_viol = 1'b1;
+    row_early_rule = RULE_NONE;
     if (!r_code_ok) begin
-      row_base_rule = RULE_CMD_CODE;
+      row_early_rule = RULE_CMD_CODE;
     end else if (!row_rank_ok) begin
-      row_base_rule = RULE_RANK_EN;
+      row_early_rule = RULE_RANK_EN;
     end else if (i_dly.gear_down && rp[0]) begin
-      row_base_rule = RULE_GEAR_DOWN;
+      row_early_rule = RULE_GEAR_DOWN;
     end else if ((rr.sr && (i_row.cmd != CMD_SRX)) ||
                  (!rr.sr && !rr.pd && (i_row.cmd == CMD_SRX))) begin
       // An SRX in power-down is a command in power-down (the next rule).
-      row_base_rule = RULE_SR_STATE;
+      row_early_rule = RULE_SR_STATE;
     end else if ((rr.pd && (i_row.cmd != CMD_PDX)) || (!rr.pd && (i_row.cmd == CMD_PDX))) begin
-      row_base_rule = RULE_PD_STATE;
+      row_early_rule = RULE_PD_STATE;
     end else if (rr.mpr && !r_mpr_ok) begin
-      row_base_rule = RULE_MPR;
+      row_early_rule = RULE_MPR;
     end else if (r_act && rb.open) begin
-      row_base_rule = RULE_ACT_OPEN;
+      row_early_rule = RULE_ACT_OPEN;
     end else if (r_idle_cmd && rr.open_any) begin
-      row_base_rule = RULE_IDLE_OPEN;
+      row_early_rule = RULE_IDLE_OPEN;
     end else if (r_pre && !rb.open && i_pre_idle_en) begin
-      row_base_rule = RULE_PRE_IDLE;
+      row_early_rule = RULE_PRE_IDLE;
     end else if ((i_row.cmd == CMD_SRE) && rr.sre_ref) begin
-      row_base_rule = RULE_SRE_REF;
+      row_early_rule = RULE_SRE_REF;
     end else if (r_act && rr.srx_ref) begin
-      row_base_rule = RULE_SRX_REF;
+      row_early_rule = RULE_SRX_REF;
     end else if (r_cke_cmd && at(rr.cke, rp)) begin
-      row_base_rule = RULE_TCKE;
+      row_early_rule = RULE_TCKE;
     end else if (!r_exit && at(rr.rfc, rp)) begin
-      row_base_rule = RULE_TRFC;
+      row_early_rule = RULE_TRFC;
     end else if (!r_exit && (i_row.cmd != CMD_PDE) && at(rr.xs, rp)) begin
-      row_base_rule = RULE_TXS;
+      row_early_rule = RULE_TXS;
     end else if (!r_exit && (i_row.cmd != CMD_PDE) && at(rr.xp, rp)) begin
-      row_base_rule = RULE_TXP;
+      row_early_rule = RULE_TXP;
     end else if (!r_exit && (i_row.cmd != CMD_PDE) && at(rr.zq, rp)) begin
-      row_base_rule = RULE_TZQ;
+      row_early_rule = RULE_TZQ;
     end else if ((i_row.cmd == CMD_MRS) && at(rr.mrd, rp)) begin
-      row_base_rule = RULE_TMRD;
+      row_early_rule = RULE_TMRD;
     end else if (r_mod_cmd && at(rr.mod, rp)) begin
-      row_base_rule = RULE_TMOD;
+      row_early_rule = RULE_TMOD;
     end else if ((i_row.cmd == CMD_PDE) && (at(rr.pden_rd, rp) || at(rr.pden_wr, rp))) begin
-      row_base_rule = RULE_PDEN;
+      row_early_rule = RULE_PDEN;
     end else if (r_idle_cmd && at(rr.idle, rp)) begin
-      row_base_rule = RULE_TRP;
+      row_early_rule = RULE_TRP;
     end else if (r_act && b_act_rc[row_bidx]) begin
-      row_base_rule = RULE_TRC;
+      row_early_rule = RULE_TRC;
     end else if (r_act && b_act_rp[row_bidx]) begin
-      row_base_rule = RULE_TRP;
+      row_early_rule = RULE_TRP;
     end else if (r_act && at(rg.act, rp)) begin
-      row_base_rule = RULE_TRRD_L;
+      row_early_rule = RULE_TRRD_L;
     end else if (r_act && at(rr.act, rp)) begin
-      row_base_rule = RULE_TRRD_S;
+      row_early_rule = RULE_TRRD_S;
     end else if (r_act && at(rr.faw, rp)) begin
-      row_base_rule = RULE_TFAW;
-    end else if (r_pre && b_ras[row_bidx]) begin
-      row_base_rule = RULE_TRAS;
-    end else if (r_pre && b_wr[row_bidx]) begin
-      row_base_rule = RULE_TWR;
-    end else if (r_pre && b_rtp[row_bidx]) begin
-      row_base_rule = RULE_TRTP;
-    end else if (r_prea && prea_ras_bad) begin
-      row_base_rule = RULE_TRAS;
-    end else if (r_prea && prea_twr_bad) begin
-      row_base_rule = RULE_TWR;
-    end else if (r_prea && prea_rtp_bad) begin
-      row_base_rule = RULE_TRTP;
+      row_early_rule = RULE_TFAW;
+    end else if ((r_pre && b_ras[row_bidx]) || (r_prea && prea_ras_bad)) begin
+      row_early_rule = RULE_TRAS;
     end else begin
-      row_base_viol = 1'b0;
+      row_early_viol = 1'b0;
     end
     if (!i_row.valid) begin
-      row_base_viol = 1'b0;
-      row_base_rule = RULE_NONE;
+      row_early_viol = 1'b0;
+      row_early_rule = RULE_NONE;
     end
   end
 
@@ -278,6 +280,7 @@ module ard_cim_check
   logic  col_head_viol;   // slot, rank, gear-down, phase, power state
   rule_t col_head_rule;
   logic  c_rda;
+  logic  c_ap;            // RDA or WRA
   logic  col_tail_viol;   // rank, bank group and bus timing, the RDA's write recovery
   rule_t col_tail_rule;
   logic  col_solo_viol;   // bank part, no issued row command before the column command
@@ -302,6 +305,7 @@ module ard_cim_check
     same_phase = i_row.valid && i_col.valid && (rp == cp);
     c_rd       = is_rd_cmd(i_col.cmd);
     c_rda      = (i_col.cmd == CMD_RDA);
+    c_ap       = (i_col.cmd == CMD_RDA) || (i_col.cmd == CMD_WRA);
     c_code_ok  = is_col_cmd(i_col.cmd);
     // The first command of a pair sees only the shadow state, so its base result is final.
     row_pass_first = row_first && !(i_check_en && i_block_en && row_base_viol);
@@ -469,14 +473,74 @@ module ard_cim_check
   end
 
   // ---------------------------------------------------------------------------------------------
+  // tWR and tRTP of a PRE or PREA, against the shadow state alone (base), and after an issued
+  // RDA/WRA of this cycle on an earlier phase to a bank that the precharge covers (ap): that
+  // bank is then closed by the auto-precharge, as a later cycle sees it, and takes no tWR check
+  // after an RDA and no tRTP check after a WRA ("Auto-precharge, write recovery and PRE to a
+  // closed bank" of doc/units/cim.rst); the column command's own tRTP / tWR is the pair rule.
+  // Both are formed beside each other and the column command's verdict selects at the end
+  // (ap_pre), so the column check is not in series with the row check; row_pass_first reads
+  // the base verdict (ap_pre needs the column command first).
+  // ---------------------------------------------------------------------------------------------
+  logic ap_pre;    // the column command comes first, is issued and is an RDA/WRA to a bank
+                   // that the row precharge covers
+  logic pre_wr0;
+  logic pre_rtp0;
+  logic pre_wr1;
+  logic pre_rtp1;
+
+  always_comb begin
+    pre_wr0  = r_pre ? b_wr[row_bidx] : (r_prea && prea_twr_bad);
+    pre_rtp0 = r_pre ? b_rtp[row_bidx] : (r_prea && prea_rtp_bad);
+    pre_wr1  = r_pre ? (b_wr[row_bidx] && !c_rd) :
+               (r_prea && (c_rd ? prea_twr_xcol : prea_twr_bad));
+    pre_rtp1 = r_pre ? (b_rtp[row_bidx] && c_rd) :
+               (r_prea && (c_rd ? prea_rtp_bad : prea_rtp_xcol));
+  end
+
+  always_comb begin
+    row_base_viol = i_row.valid && (row_early_viol || pre_wr0 || pre_rtp0);
+    row_base_rule = RULE_NONE;
+    if (!i_row.valid) begin
+      row_base_rule = RULE_NONE;
+    end else if (row_early_viol) begin
+      row_base_rule = row_early_rule;
+    end else if (pre_wr0) begin
+      row_base_rule = RULE_TWR;
+    end else if (pre_rtp0) begin
+      row_base_rule = RULE_TRTP;
+    end
+  end
+
+  always_comb begin
+    ap_pre      = col_pass_first && c_ap && ((r_pre && same_bank) || (r_prea && same_rank));
+    row_ap_viol = i_row.valid && (row_early_viol || pre_wr1 || pre_rtp1);
+    row_ap_rule = RULE_NONE;
+    if (!i_row.valid) begin
+      row_ap_rule = RULE_NONE;
+    end else if (row_early_viol) begin
+      row_ap_rule = row_early_rule;
+    end else if (pre_wr1) begin
+      row_ap_rule = RULE_TWR;
+    end else if (pre_rtp1) begin
+      row_ap_rule = RULE_TRTP;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Results and blocking
   // ---------------------------------------------------------------------------------------------
   logic row_blk;
   logic col_blk;
 
   always_comb begin
-    o_row_viol = i_check_en && (row_base_viol || row_pair_viol);
-    o_row_rule = row_base_viol ? row_base_rule : row_pair_rule;
+    if (ap_pre) begin
+      o_row_viol = i_check_en && (row_ap_viol || row_pair_viol);
+      o_row_rule = row_ap_viol ? row_ap_rule : row_pair_rule;
+    end else begin
+      o_row_viol = i_check_en && (row_base_viol || row_pair_viol);
+      o_row_rule = row_base_viol ? row_base_rule : row_pair_rule;
+    end
     o_col_viol = i_check_en && col_viol;
     o_col_rule = col_rule;
     if (!o_row_viol) begin

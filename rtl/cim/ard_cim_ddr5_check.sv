@@ -123,15 +123,23 @@ module ard_cim_ddr5_check
   // Precharge of the banks a row command covers: per-bank verdicts at the row phase, then the
   // OR over the covered banks (PREpb: its bank; PREab: the rank; PREsb: bank BA of every
   // group). A bank closed by RDA/WRA is in its access period until the auto-precharge starts:
-  // a precharge before that is early by tRAS, tRTP (RDA) or tWR (WRA).
+  // a precharge before that is early by tRAS, tRTP (RDA) or tWR (WRA). A bank closed by an RDA
+  // takes no tWR check (the write recovery of an earlier WR does not delay the RDA's
+  // auto-precharge; an RDA inside it is flagged itself), one closed by a WRA no tRTP check
+  // (doc/units/cim.rst, "Auto-precharge, write recovery and PRE to a closed bank"). The _xcol
+  // terms leave out the column command's bank, for a precharge after an issued RDA/WRA of the
+  // same cycle, which closes that bank before the precharge as a later cycle sees it.
   // ---------------------------------------------------------------------------------------------
   logic [NB-1:0] pre_cover;
+  logic [NB-1:0] col_bank;     // one-hot: the column command's bank
   logic [NB-1:0] b_ras;
   logic [NB-1:0] b_wr;
   logic [NB-1:0] b_rtp;
   logic          pre_ras_bad;
   logic          pre_wr_bad;
   logic          pre_rtp_bad;
+  logic          pre_wr_xcol;  // pre_wr_bad without the column command's bank
+  logic          pre_rtp_xcol;
   logic          col_covered;  // the column command's bank is covered by the row precharge
 
   always_comb begin
@@ -140,14 +148,17 @@ module ard_cim_ddr5_check
                   ((i_row.cmd == D5_PREAB) && (int'(i_row.rank) == (b / BPR))) ||
                   ((i_row.cmd == D5_PRESB) && (int'(i_row.rank) == (b / BPR)) &&
                    (int'(i_row.ba) == (b % BPG))));
+      col_bank[b] = (col_bidx == BIDX_W'(b));
       b_ras[b] = (i_bank[b].open || i_bank[b].ap) && at(i_bank[b].ras, rp);
       b_wr[b]  = (i_bank[b].open || (i_bank[b].ap && !i_bank[b].ap_rd)) && at(i_bank[b].wr, rp);
       b_rtp[b] = (i_bank[b].open || (i_bank[b].ap && i_bank[b].ap_rd)) && at(i_bank[b].rtp, rp);
     end
-    pre_ras_bad = |(pre_cover & b_ras);
-    pre_wr_bad  = |(pre_cover & b_wr);
-    pre_rtp_bad = |(pre_cover & b_rtp);
-    col_covered = pre_cover[col_bidx] && col_rank_ok;
+    pre_ras_bad  = |(pre_cover & b_ras);
+    pre_wr_bad   = |(pre_cover & b_wr);
+    pre_rtp_bad  = |(pre_cover & b_rtp);
+    pre_wr_xcol  = |(pre_cover & b_wr & ~col_bank);
+    pre_rtp_xcol = |(pre_cover & b_rtp & ~col_bank);
+    col_covered  = pre_cover[col_bidx] && col_rank_ok;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -223,18 +234,22 @@ module ard_cim_ddr5_check
     localparam bit AFTER = (v == 1);
     logic held;      // the row command starts on the column command's second phase
     logic ap_close;  // the column command auto-precharges the ACT's bank before it
+    logic ap_pre;    // the column command auto-precharges a bank the precharge covers
     logic act_rp;    // ACT too early for tRP
-    logic pre_wr;    // precharge in the write recovery of the column command's WR
-    logic pre_rtp;   // precharge too early for the column command's RD
+    logic pre_wr;    // precharge in the write recovery of a WR (the column command's too)
+    logic pre_rtp;   // precharge too early for a RD (the column command's too)
 
     always_comb begin
       held     = AFTER && (rp == cp + D5_PHASE_W'(1));
       ap_close = AFTER && same_bank && c_ap && col_rank_ok;
+      ap_pre   = AFTER && col_covered && c_ap;
       act_rp   = at(rb.act_rp, rp) ||
                  (ap_close && ((at(rb.ras_rp, rp) ||
                                 ((c_rd ? i_dly.rtp_rp : i_dly.wr_rp) > gap_cr))));
-      pre_wr   = pre_wr_bad || (AFTER && col_covered && !c_rd && (i_dly.wr > gap_cr));
-      pre_rtp  = pre_rtp_bad || (AFTER && col_covered && c_rd && (i_dly.rtp > gap_cr));
+      pre_wr   = ((ap_pre && c_rd) ? pre_wr_xcol : pre_wr_bad) ||
+                 (AFTER && col_covered && !c_rd && (i_dly.wr > gap_cr));
+      pre_rtp  = ((ap_pre && !c_rd) ? pre_rtp_xcol : pre_rtp_bad) ||
+                 (AFTER && col_covered && c_rd && (i_dly.rtp > gap_cr));
     end
 
     always_comb begin
