@@ -68,22 +68,6 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   and the same binary with ``+TEST=ddr5_perf_rw +SEED=<n>``); read/write turnarounds and row
   misses of the adaptive page policy at DDR5 (``doc/units/ddr5.rst``, "Performance at
   server-ddr5").
-* ``top.server_rdimm.cim_tim_sat.s4.CCD1`` and ``top.automotive_x8.cim_tim_sat.s4.CCD1``: with
-  TIM_CCD_S and TIM_CCD_L above the read-to-write turnaround (here at the maximum, 63 nCK) the
-  monitor flags and blocks a WR that follows a RD of its rank as a tCCD_S / tCCD_L violation:
-  its tCCD rule covers every pair of column commands (``doc/units/cim.rst``, "Rules"), while
-  the timing engine and the device model apply tCCD between two reads and between two writes
-  only (the turnaround between a read and a write). The blocks reach ``ALERT_LIMIT`` and the
-  fail-safe answers SLVERR. With the DDR4 values of tCCD (4 to 8 nCK), below every turnaround,
-  the readings agree. Not fixed.
-* ``unit.cim5.s3`` (full list only): 2 failed checks in section B (small random timing values)
-  of the stream that the bench draws since it has its section C (the stream of the earlier
-  sections moved): a PREPB on phase 3 after an RDA to the same bank on phase 0 of the same
-  cycle, inside the write recovery of an earlier WR of the bank, is reported by the DDR5
-  monitor as tWR (its same-cycle pair check sees the bank still open) and by the bench's
-  reference as tRTP (a bank closed by an RDA is checked for tRAS and tRTP only, as
-  ``doc/units/cim.rst`` decides for DDR4); in a later cycle the monitor reports tRTP as well.
-  The precharge violates both rules; which one the report names is not decided; not fixed.
 * ``unit.cim5_rec.s2`` (full list only): no failed check (221,345 checks), but 1 command
   blocked as a dependent of a blocked ACT in the same cycle, against the bench's own minimum
   of 3 (3 in the next cycle; ``dv/run_tests.py --tier full --only unit.cim5_rec``, tree
@@ -300,6 +284,16 @@ Weaknesses found by reasoning
   violations for REF, ACT and WR (a command to a rank it takes as not populated), and the DDR5
   top-level tests do not check the monitor's fault output: the monitor's rank view or the
   test's rank setting is wrong; not analysed (seen on tree ``63f596d``, not run since).
+* The command monitor, the timing engine and the DDR4 device model read the DDR4 standard's
+  tCCD_S / tCCD_L as read-to-read and write-to-write spacings (a WR after a RD ruled by the
+  read-to-write turnaround, a RD after a WR by tWTR), as the DDR5 standard writes them; the
+  DDR4 standard's timing table calls them CAS_n to CAS_n delays, and the reading was not
+  checked against a copy of its command-timing figures. With DDR4's tCCD of 4 to 8 nCK the two
+  readings never differ (``doc/units/cim.rst``, "Rules").
+* The DDR4 monitor's report of a PRE or PREA after an issued RDA/WRA of the same cycle inside
+  an earlier WR's write recovery (tRTP, as in a later cycle; the DDR5 monitor's
+  ``unit.cim5.s3`` case) has no directed case in ``unit.cim``: its seeds pass, but whether
+  their streams hold such a pair is not counted.
 
 Testbench:
 
@@ -334,6 +328,11 @@ Testbench:
 
 Checks not run
 --------------
+
+* ``ard_cim`` was not synthesized after the monitor's tCCD read and write counters and the
+  DDR4 row check's second tWR / tRTP verdict (after an RDA/WRA of the cycle) were added; the
+  SAT proof of the parallel ``ard_cim_check`` against the serial form was not run again
+  (``doc/units/cim.rst``, "Pipeline and latency").
 
 * The refresh manager (``ard_refresh``, ``ard_refresh_lp``, ``ard_refresh_rank``), the DFI
   sequencer (``ard_dfi_seq*``), ``ard_port_quiesce`` and the top-level wiring changed after the

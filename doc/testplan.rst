@@ -2455,6 +2455,42 @@ Known issues as the README recorded them (each is now a line of ``doc/known_issu
   (``ard_rdq``, ``ard_wrq``: bank decode at insertion, wait-counter pause) have not been
   synthesized.
 
+Runs of the monitor's tCCD by direction and its precharge after an auto-precharge
+---------------------------------------------------------------------------------
+
+``dv/run_tests.py --build <dir> --jobs 1 --build-jobs 1 --only <name>`` (every line of the
+lists, ``--tier full``, unless named), one build at a time, on the shared host. "Before" is the
+tree ``d39cf61`` (the branch's base), "after" the tree that adds this section.
+
+* ``cim_tim_sat`` seed 4 (``+CCD=1``, tCCD_S and tCCD_L above their maximum, the device model
+  at 63 nCK): before, fails at server-rdimm (17 cycles flagged and blocked, ``CIM_VIOL_INFO``
+  ``80c50166``: RULE_TCCD_S; ``ALERT_LIMIT`` reached, 445 of 507 R beats and 112 of 132 B
+  SLVERR) and at automotive-x8 (17 cycles, ``80e40176``: RULE_TCCD_L; 235 of 285 R beats
+  SLVERR); after, passes at both (``CIM_STATUS`` 0, every response OKAY, the device model with
+  its read-to-read and write-to-write tCCD reports no violation). Seeds 1 to 3 pass before
+  (server-rdimm, automotive-x8) and after.
+* ``--only top.server_rdimm.cim`` and ``--only top.automotive_x8.cim`` after: ``cim_recovery``,
+  ``cim_block_dep``, ``cim_replay_sched``, ``cim_pwr_block``, ``cim_phase_move`` and
+  ``cim_tim_sat`` seeds 1 to 4 pass at both configurations (9 of 9 each).
+* ``unit.cim`` seeds 1 to 6 after (its reference, the device model's checkers, and its
+  generator with tCCD read to read and write to write): all pass, 150,490 to 173,100 checks at
+  server-rdimm and 166,388 to 220,978 at automotive-x8 per seed, 0 failed; tCCD_S and tCCD_L
+  planted and reported in both modes.
+* ``unit.cim5`` seeds 1 to 3: before, seed 3 fails with the 2 checks of the listed case (cycle
+  1839, section B with blocking: PREPB of r0 bg1 ba2 on phase 3 after an RDA of that bank on
+  phase 0, reported RULE5_TWR, expected RULE5_TRTP), seeds 1 and 2 pass; after, all three pass
+  (about 451,000 checks each; 29, 83 and 149 pair plants; sections A, B and C without a failed
+  check).
+* After: ``unit.cim_pair`` passes; ``unit.cim5_rec`` seeds 1 and 3 pass, seed 2 fails as listed
+  (0 failed checks of 221,624, 1 same-cycle dependent against the bench's minimum of 3);
+  ``unit.ddr4_model`` seeds 1 to 3 pass (the device model's tCCD by direction).
+* Saturation table (``ard_cim_tcopy`` and ``ard_cim_ddr5_tcopy`` on ``TIM_CFG_MAX`` and
+  ``D5_TIM_CFG_MAX``): a Yosys ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2``
+  run of each module against the one before (scratch copies outside the project) proves all
+  6,448 (DDR4, ``CFG_SERVER_RDIMM``) and 1,969 (DDR5) equivalence cells.
+* ``make lint`` (Verilator -Wall and slang on the three configurations, Verible format) and
+  ``make elab`` pass.
+
 Measured so far
 ===============
 

@@ -135,7 +135,11 @@ valid, so the block decision reaches a counter only as a load enable and not thr
 keep-the-larger compare. Each computes the same function as the direct form: a SAT proof that
 the serial and the parallel ``ard_cim_check`` give equal outputs for all inputs, and a Yosys
 ``equiv_induct`` proof of ``ard_cim_state`` with the valid in the value select against this one
-(every register and output), were run on scratch copies, for both configurations. The timing of
+(every register and output), were run on scratch copies, for both configurations, on the
+modules before tCCD by direction and the precharge after an RDA/WRA of the same cycle ("Pair
+rules"); not run again since. The row check's tWR / tRTP part after an issued RDA/WRA of the
+cycle is formed beside the one against the shadow state, and the column command's verdict
+selects between them at the end, in the same way. The timing of
 the unit is on the synthesis page ("Measured results", ard_cim).
 
 Counters
@@ -154,21 +158,21 @@ a rank, which take delays of different lengths, keep the larger value (one compa
 Since each counter belongs to one rule, the reported rule is the counter's rule: there are no
 shared counters with tags.
 
-Counter widths are those of the delays of the saturated timing copy. Each timing value is
-taken at most at its maximum of the timing engine's page ("Legal ranges": 63, 127 for tFAW, 255
-for tRAS, tRC, tMOD and tZQCS, 2047 for tRFC, tXS and tZQCL; tRFC2 and tRFC4 of ``REF_RFC`` take
+Counter widths are those of the delays of the saturated timing copy. Each timing value is taken
+at most at its maximum of the timing engine's page ("Legal ranges": 63, 127 for tFAW, 255 for
+tRAS, tRC, tMOD and tZQCS, 2047 for tRFC, tXS and tZQCL; tRFC2 and tRFC4 of ``REF_RFC`` take
 tRFC's), once, where the copy is unpacked: a register value above its maximum is the maximum,
-never wrapped, as for every other reader of the timing registers; the parity covers the
-register words as written. The maxima are the one table of the register package
-(``TIM_CFG_MAX`` in ``ard_csr_pkg``) with which the register file saturates every value at
-write time; the monitor saturates its copy itself (``tim_lim`` of ``ard_cim_pkg``), so that its
-checks do not rest on the register file. PL has no maximum in that table (the field); the
-monitor takes it at the latencies' maximum (63), so that the power-down entry delays fit their
-counter (DDR4's PL is 4 to 8 nCK; above 63 the monitor is less strict, never stricter). With the maxima every
-delay fits its counter (checked at elaboration): 9 bits per bank (up to 507 nCK; the longest
-delay 319 nCK), 8 bits per bank group and for the rank's ACT, column, bus and tCKE counters (up
-to 251 nCK; the longest 193 nCK), 9 bits for power-down entry, 12 bits for tRFC, tXS, tXP, tZQ,
-tMRD and tMOD (up to 4091 nCK). ``REF_XSDLL`` has no maximum: a value above 4091 nCK is taken as
+never wrapped, as for every other reader of the timing registers; the parity covers the register
+words as written. The maxima are the one table of the register package (``TIM_CFG_MAX`` in
+``ard_csr_pkg``) with which the register file saturates every value at write time; the monitor
+saturates its copy itself (``tim_lim`` of ``ard_cim_pkg``), so that its checks do not rest on
+the register file. PL has no maximum in that table (the field); the monitor takes it at the
+latencies' maximum (63), so that the power-down entry delays fit their counter (DDR4's PL is 4
+to 8 nCK; above 63 the monitor is less strict, never stricter). With the maxima every delay fits
+its counter (checked at elaboration): 9 bits per bank (up to 507 nCK; the longest delay 319
+nCK), 8 bits per bank group and for the rank's ACT, column, bus and tCKE counters (up to 251
+nCK; the longest 193 nCK), 9 bits for power-down entry, 12 bits for tRFC, tXS, tXP, tZQ, tMRD
+and tMOD (up to 4091 nCK). ``REF_XSDLL`` has no maximum: a value above 4091 nCK is taken as
 4091, so the monitor is then less strict than the refresh manager, never stricter.
 
 Shadow state
@@ -335,13 +339,13 @@ the timing engine adds the tenth beat, and its read-to-write rule has no read-pr
 
 tCCD_S and tCCD_L are the DDR4 SDRAM standard's read-to-read and write-to-write spacings: a WR
 after a RD is ruled by the read-to-write turnaround (RD to WR >= RL + 4 + 2 - WL, test plan,
-"Data-bus rules"), a RD after a WR by tWTR. The monitor keeps one read and one write counter of each (loaded by a RD, checked
-by the next RD; loaded by a WR, checked by the next WR), as the timing engine and the device
-model do, so a RD waits tCCD from the last RD even when a WR came between them. With the DDR4
-values (4 to 8 nCK) every turnaround is longer than tCCD and the two readings agree; with
-``TIM_CCD_S`` or ``TIM_CCD_L`` above the turnarounds (up to the maximum, 63 nCK) a WR is legal
-before tCCD after a RD, and the monitor lets it pass (``cim_tim_sat`` with ``+CCD=1``). The DFI
-sequencer's MPR reads count as reads.
+"Data-bus rules"), a RD after a WR by tWTR. The monitor keeps one read and one write counter of
+each (loaded by a RD, checked by the next RD; loaded by a WR, checked by the next WR), as the
+timing engine and the device model do, so a RD waits tCCD from the last RD even when a WR came
+between them. With the DDR4 values (4 to 8 nCK) every turnaround is longer than tCCD and the two
+readings agree; with ``TIM_CCD_S`` or ``TIM_CCD_L`` above the turnarounds (up to the maximum, 63
+nCK) a WR is legal before tCCD after a RD, and the monitor lets it pass (``cim_tim_sat`` with
+``+CCD=1``). The DFI sequencer's MPR reads count as reads.
 
 Pair rules
 ----------

@@ -87,15 +87,16 @@ Derived delays
 
 From the copy, in nCK (BL16 holds the data bus 8 nCK). Each register value is taken at most at
 its maximum of the DDR5 timing engine's page ("Legal ranges": 127, 255 for tRAS, tRC and tFAW,
-2047 for tRFC), once, where the copy is unpacked: a value above its maximum is the maximum, never
-wrapped, as for every other reader of the DDR5 timing registers; the parity covers the words as
-written. The maxima are the register package's table (``D5_TIM_CFG_MAX`` in
+2047 for tRFC), once, where the copy is unpacked: a value above its maximum is the maximum,
+never wrapped, as for every other reader of the DDR5 timing registers; the parity covers the
+words as written. The maxima are the register package's table (``D5_TIM_CFG_MAX`` in
 ``ard_ddr5_tim_pkg``) with which the register file saturates every value at write time; the
 monitor saturates its copy itself with ``tim_lim`` of ``ard_cim_pkg``, as the DDR4 monitor does,
-so that its checks do not rest on the register file. With the maxima every delay fits its counter (checked at elaboration), so no delay is
-clipped: 9 bits per bank counter (the longest delay CWL + 8 + tWR + tRP, 389 nCK) and per bank
-group and rank counter (``D5_GCW``, one bit more than the DDR4 monitor's: the longest delays are
-RD to WR and WR to RD across ranks, 263 nCK, and tWTR_L, 262 nCK).
+so that its checks do not rest on the register file. With the maxima every delay fits its
+counter (checked at elaboration), so no delay is clipped: 9 bits per bank counter (the longest
+delay CWL + 8 + tWR + tRP, 389 nCK) and per bank group and rank counter (``D5_GCW``, one bit
+more than the DDR4 monitor's: the longest delays are RD to WR and WR to RD across ranks, 263
+nCK, and tWTR_L, 262 nCK).
 
 ===============  ==============================================================================
 delay            value

@@ -3,12 +3,12 @@
 // PRE/PREA to it, or from an auto-precharge: RDA/WRA + tRTP/tWR + tRP, and ACT + tRAS + tRP
 // when tRAS delays it), tRAS, tRCD, tRTP, tWR, WR to RDA; per bank group of a rank tRRD_L,
 // tCCD_L (RD to RD, WR to WR), tWTR_L; per rank tRRD_S, tFAW (the last four ACTs), tCCD_S (RD
-// to RD, WR to WR), tWTR_S, the data-bus rules across ranks, tXP, tXS, tZQ, tRFC, tMOD, tMRD, power-down entry, tCKE, the power-down
-// and self-refresh flags, the MPR mode (MRS to MR3), the REF owed between SRX and SRE and the
-// extra REFs of the 2x / 4x mode owed after SRX (none while a recovery has left the REF count
-// uncertain, i_ref_unsure). Every counter registers its per-phase verdict
-// (ard_cim_cnt), so the checks only select. The load values (delay plus phase) are formed once
-// per command, not per counter.
+// to RD, WR to WR), tWTR_S, the data-bus rules across ranks, tXP, tXS, tZQ, tRFC, tMOD, tMRD,
+// power-down entry, tCKE, the power-down and self-refresh flags, the MPR mode (MRS to MR3), the
+// REF owed between SRX and SRE and the extra REFs of the 2x / 4x mode owed after SRX (none
+// while a recovery has left the REF count uncertain, i_ref_unsure). Every counter registers its
+// per-phase verdict (ard_cim_cnt), so the checks only select. The load values (delay plus
+// phase) are formed once per command, not per counter.
 // Updated only from the final commands that the monitor lets pass (i_row / i_col with valid =
 // issued on the DFI); a blocked command leaves the state unchanged. A column command code
 // outside RD/RDA/WR/WRA is taken as the WR that ard_dfi_cmd puts on the bus for it.
