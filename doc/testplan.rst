@@ -2487,7 +2487,9 @@ tree ``d39cf61`` (the branch's base), "after" the tree that adds this section.
 * Saturation table (``ard_cim_tcopy`` and ``ard_cim_ddr5_tcopy`` on ``TIM_CFG_MAX`` and
   ``D5_TIM_CFG_MAX``): a Yosys ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2``
   run of each module against the one before (scratch copies outside the project) proves all
-  6,448 (DDR4, ``CFG_SERVER_RDIMM``) and 1,969 (DDR5) equivalence cells.
+  6,448 (DDR4, ``CFG_SERVER_RDIMM``) and 1,969 (DDR5) equivalence cells. After:
+  ``cim_tim_sat`` seeds 1 to 4 (above), ``unit.cim5`` section C (above) and ``ddr5_tim_sat``
+  (``--only top.server_ddr5.ddr5_tim_sat``, seed 1) pass.
 * ``make lint`` (Verilator -Wall and slang on the three configurations, Verible format) and
   ``make elab`` pass.
 
