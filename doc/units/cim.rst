@@ -135,7 +135,11 @@ valid, so the block decision reaches a counter only as a load enable and not thr
 keep-the-larger compare. Each computes the same function as the direct form: a SAT proof that
 the serial and the parallel ``ard_cim_check`` give equal outputs for all inputs, and a Yosys
 ``equiv_induct`` proof of ``ard_cim_state`` with the valid in the value select against this one
-(every register and output), were run on scratch copies, for both configurations. The timing of
+(every register and output), were run on scratch copies, for both configurations, on the
+modules before tCCD by direction and the precharge after an RDA/WRA of the same cycle ("Pair
+rules"); not run again since. The row check's tWR / tRTP part after an issued RDA/WRA of the
+cycle is formed beside the one against the shadow state, and the column command's verdict
+selects between them at the end, in the same way. The timing of
 the unit is on the synthesis page ("Measured results", ard_cim).
 
 Counters
@@ -154,16 +158,21 @@ a rank, which take delays of different lengths, keep the larger value (one compa
 Since each counter belongs to one rule, the reported rule is the counter's rule: there are no
 shared counters with tags.
 
-Counter widths are those of the delays of the saturated timing copy. Each timing value is
-taken at most at its maximum of the timing engine's page ("Legal ranges": 63, 127 for tFAW, 255
-for tRAS, tRC, tMOD and tZQCS, 2047 for tRFC, tXS and tZQCL; tRFC2 and tRFC4 of ``REF_RFC`` take
-tRFC's, PL that of the other latencies), once, where the copy is unpacked: a register value
-above its maximum is the maximum, never wrapped, as for every other reader of the timing
-registers; the parity covers the register words as written. With the maxima every
-delay fits its counter (checked at elaboration): 9 bits per bank (up to 507 nCK; the longest
-delay 319 nCK), 8 bits per bank group and for the rank's ACT, column, bus and tCKE counters (up
-to 251 nCK; the longest 193 nCK), 9 bits for power-down entry, 12 bits for tRFC, tXS, tXP, tZQ,
-tMRD and tMOD (up to 4091 nCK). ``REF_XSDLL`` has no maximum: a value above 4091 nCK is taken as
+Counter widths are those of the delays of the saturated timing copy. Each timing value is taken
+at most at its maximum of the timing engine's page ("Legal ranges": 63, 127 for tFAW, 255 for
+tRAS, tRC, tMOD and tZQCS, 2047 for tRFC, tXS and tZQCL; tRFC2 and tRFC4 of ``REF_RFC`` take
+tRFC's), once, where the copy is unpacked: a register value above its maximum is the maximum,
+never wrapped, as for every other reader of the timing registers; the parity covers the register
+words as written. The maxima are the one table of the register package (``TIM_CFG_MAX`` in
+``ard_csr_pkg``) with which the register file saturates every value at write time; the monitor
+saturates its copy itself (``tim_lim`` of ``ard_cim_pkg``), so that its checks do not rest on
+the register file. PL has no maximum in that table (the field); the monitor takes it at the
+latencies' maximum (63), so that the power-down entry delays fit their counter (DDR4's PL is 4
+to 8 nCK; above 63 the monitor is less strict, never stricter). With the maxima every delay fits
+its counter (checked at elaboration): 9 bits per bank (up to 507 nCK; the longest delay 319
+nCK), 8 bits per bank group and for the rank's ACT, column, bus and tCKE counters (up to 251
+nCK; the longest 193 nCK), 9 bits for power-down entry, 12 bits for tRFC, tXS, tXP, tZQ, tMRD
+and tMOD (up to 4091 nCK). ``REF_XSDLL`` has no maximum: a value above 4091 nCK is taken as
 4091, so the monitor is then less strict than the refresh manager, never stricter.
 
 Shadow state
@@ -179,8 +188,10 @@ Shadow state
   an auto-precharge closed it and by an RDA or a WRA. An ACT opens the bank; PRE, PREA (rank)
   and RDA/WRA close it (an RDA/WRA after an ACT of the same cycle closes it, one before it
   does not).
-* Per bank group of a rank: tRRD_L (ACT), tCCD_L (RD and WR), tWTR_L (WR to RD).
-* Per rank: tRRD_S, tFAW (window ends of the last four ACTs), tCCD_S, tWTR_S, a read bus
+* Per bank group of a rank: tRRD_L (ACT), tCCD_L from a RD (to a RD) and from a WR (to a WR),
+  tWTR_L (WR to RD).
+* Per rank: tRRD_S, tFAW (window ends of the last four ACTs), tCCD_S from a RD and from a WR
+  (as tCCD_L), tWTR_S, a read bus
   counter (RD of this rank after a RD or WR of another rank) and a write bus counter (WR of
   this rank after a RD of any rank, a WR of another rank, or a WR of this rank within its
   burst: 4 nCK, 5 with write CRC), tXP, tXS, tXSDLL, tZQ, tRFC, tMRD, tMOD, power-down entry after a
@@ -209,7 +220,9 @@ tRAS / tRTP / tWR      ACT to PRE: tRAS; RD to PRE: AL + tRTP; WR to PRE:       
                        least AL + CWL + 4 + tWR (+ wr_crc_dm) after the WR (tWR)
 tRRD_L / tRRD_S        ACT to ACT, same bank group / same rank                       group, rank
 tFAW                   fifth ACT after the first of four                             rank
-tCCD_L / tCCD_S        RD/WR to RD/WR: tCCD_L / tCCD_S, at least 4                   group, rank
+tCCD_L / tCCD_S        RD to RD and WR to WR: tCCD_L / tCCD_S, at least 4 (a WR      group, rank
+                       after a RD waits for the bus rule RD to WR, a RD after a WR
+                       for tWTR)
 tWTR_L / tWTR_S        WR to RD: CWL + 4 + tWTR (+ wr_crc_dm)                        group, rank
 bus                    WR to WR of the same rank: the burst, 4 (5 with write CRC);   rank
                        RD to RD of another rank: 4 + rtr_rd (+1 with 2 nCK read
@@ -324,6 +337,16 @@ The monitor is never stricter than the standard's rules, so that a legal stream 
 flagged: its write-CRC burst counts 4 nCK for tWR and tWTR (the test plan's "BL8 part"), where
 the timing engine adds the tenth beat, and its read-to-write rule has no read-preamble term.
 
+tCCD_S and tCCD_L are the DDR4 SDRAM standard's read-to-read and write-to-write spacings: a WR
+after a RD is ruled by the read-to-write turnaround (RD to WR >= RL + 4 + 2 - WL, test plan,
+"Data-bus rules"), a RD after a WR by tWTR. The monitor keeps one read and one write counter of
+each (loaded by a RD, checked by the next RD; loaded by a WR, checked by the next WR), as the
+timing engine and the device model do, so a RD waits tCCD from the last RD even when a WR came
+between them. With the DDR4 values (4 to 8 nCK) every turnaround is longer than tCCD and the two
+readings agree; with ``TIM_CCD_S`` or ``TIM_CCD_L`` above the turnarounds (up to the maximum, 63
+nCK) a WR is legal before tCCD after a RD, and the monitor lets it pass (``cim_tim_sat`` with
+``+CCD=1``). The DFI sequencer's MPR reads count as reads.
+
 Pair rules
 ----------
 
@@ -333,7 +356,12 @@ PDE, PDX, SRE, SRX) and a column command of the same rank in one cycle are a vio
 later one (every such delay exceeds 3 nCK); an ACT followed by a column command to its bank is
 checked against tRCD - AL in phases; a PRE followed by a column command to its bank makes it a
 column command to a closed bank; a column command followed by a PRE of its bank is checked
-against tRTP/tWR; a column command followed by an ACT to its bank is a violation.
+against tRTP/tWR; a column command followed by an ACT to its bank is a violation. A PRE or
+PREA after an issued RDA or WRA of the cycle sees the column command's bank closed by its
+auto-precharge, as a later cycle sees it ("Auto-precharge, write recovery and PRE to a closed
+bank"): after an RDA the bank takes no tWR check of an earlier WR, after a WRA no tRTP check of
+an earlier RD. The row check forms its tWR / tRTP verdict both ways side by side, and the
+column command's verdict selects at the end.
 
 Rule priority
 -------------
@@ -449,8 +477,8 @@ Decisions on the unit bench's findings
 The unit bench (``unit.cim``) found three kinds of disagreement between the monitor and its
 reference (the DDR4 device model's checkers). Each was decided against the DDR4 SDRAM standard
 (its timing definitions: WR to PRE = AL + CWL + BL/2 + tWR in nCK, with tWR_CRC_DM in place of
-tWR under write CRC; tRAS from ACT; tRRD_S/L by bank group; tCCD_S/L between column commands;
-at 1:4 each DFI phase is one nCK):
+tWR under write CRC; tRAS from ACT; tRRD_S/L by bank group; tCCD_S/L from RD to RD and from WR
+to WR; at 1:4 each DFI phase is one nCK):
 
 * Planted violations not flagged, or the report naming another command and rule: the bench was
   wrong. Its register write ended on a falling edge, so the next command waited for the

@@ -87,12 +87,16 @@ Derived delays
 
 From the copy, in nCK (BL16 holds the data bus 8 nCK). Each register value is taken at most at
 its maximum of the DDR5 timing engine's page ("Legal ranges": 127, 255 for tRAS, tRC and tFAW,
-2047 for tRFC), once, where the copy is unpacked: a value above its maximum is the maximum, never
-wrapped, as for every other reader of the DDR5 timing registers; the parity covers the words as
-written. With the maxima every delay fits its counter (checked at elaboration), so no delay is
-clipped: 9 bits per bank counter (the longest delay CWL + 8 + tWR + tRP, 389 nCK) and per bank
-group and rank counter (``D5_GCW``, one bit more than the DDR4 monitor's: the longest delays are
-RD to WR and WR to RD across ranks, 263 nCK, and tWTR_L, 262 nCK).
+2047 for tRFC), once, where the copy is unpacked: a value above its maximum is the maximum,
+never wrapped, as for every other reader of the DDR5 timing registers; the parity covers the
+words as written. The maxima are the register package's table (``D5_TIM_CFG_MAX`` in
+``ard_ddr5_tim_pkg``) with which the register file saturates every value at write time; the
+monitor saturates its copy itself with ``tim_lim`` of ``ard_cim_pkg``, as the DDR4 monitor does,
+so that its checks do not rest on the register file. With the maxima every delay fits its
+counter (checked at elaboration), so no delay is clipped: 9 bits per bank counter (the longest
+delay CWL + 8 + tWR + tRP, 389 nCK) and per bank group and rank counter (``D5_GCW``, one bit
+more than the DDR4 monitor's: the longest delays are RD to WR and WR to RD across ranks, 263
+nCK, and tWTR_L, 262 nCK).
 
 ===============  ==============================================================================
 delay            value
@@ -167,6 +171,16 @@ RANK_SW (35)        RD after a RD (rd2rd_r) or a WR (wr2rd_r) of another rank; W
 
 Two-cycle commands: ACT, RD, RDA, WR, WRA, MRW, MRR take their phase and the next one; REFab,
 REFsb, PREpb, PREab, PREsb and NOP take one phase.
+
+A precharge of a bank closed by RDA or WRA follows the DDR4 monitor's decision
+(``doc/units/cim.rst``, "Auto-precharge, write recovery and PRE to a closed bank"): before the
+auto-precharge has started it is early by tRAS, and by tRTP from the RDA (tWR from the WRA);
+the write recovery of an earlier WR does not delay an RDA's auto-precharge (an RDA inside it is
+a TWR violation of the RDA), so a bank closed by an RDA takes no tWR check and one closed by a
+WRA no tRTP check. A precharge after an issued RDA/WRA of the same cycle to a bank it covers
+sees that bank closed by it, as a later cycle does: a PREpb on phase 3 after an RDA of its bank
+on phase 0, inside the write recovery of an earlier WR of the bank, is reported as TRTP, in the
+same cycle as in a later one.
 
 Rule priority
 -------------
