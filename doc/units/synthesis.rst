@@ -487,7 +487,15 @@ each unit's ``sta.log``; the number of violating endpoints is not reported); the
 hold time on these paths is 15.7 to 17.4 ps at the slow corner. With the earlier constraints the same paths had 500 ps of minimum input delay. The
 flow's hold repair after the clock tree and after global routing is what adds the delay
 (section "Layout (make pnr)"); the hold check of ``make synth`` is kept as it is. ard_cim's
-row is of the monitor as in that tree.
+row is of the monitor as in that tree. The monitor then changed (tCCD counted by direction, a
+precharge after a same-cycle auto-precharge, the timing copies saturated from the packages'
+maxima); ``make synth SYNTH_UNITS=ard_cim SYNTH_TIMEOUT=7200`` on tree ``4eaf00e`` (a clone of
+that commit, 18:27 to 18:47 UTC, no layout running): 85,219 cells, 12,620 registers, worst
+setup +93.6 ps (i2o, 30 levels, ``i_row_cmd[27]`` -> ``o_irq_cim``), r2r +475.8 ps (38), hold
+-17.4 ps (the same ``i_rst_n`` path), status negative-slack, the hold as above. The setup margin
+of the monitor fell from +261.9 to +93.6 ps on the same kind of path (the command input through
+the checks into the violation interrupt); which of the changed blocks lengthens it was not
+traced (the netlist's gate names do not show it).
 
 The whole flow (floorplan to route) runs from the same configuration and SDC, one
 automotive-x8 unit at a time, with ``make pnr UNIT=<module>`` (section "Layout (make pnr)").
@@ -1432,6 +1440,16 @@ on the edge of a unit laid out alone. It changes only the die size; clocks, cons
 placement density stay as they are. The flow's detailed router runs until no violation is left
 or its iteration limit is reached; a unit with violations left fails the check.
 
+Hold repair. A unit laid out alone takes each input with a minimum input delay of 0, so every
+input bit that a flop or RAM pin captures directly needs a delay of about the clock tree's
+latency in front of it (about 100 ps at the capturing flop of these units). The flow's timing
+repair after the clock tree and after global routing inserts those hold buffers, but stops at 20 %
+of the unit's instances (``RSZ-0060 Max buffer count reached``), which units that register wide
+input buses exceed. ``syn/config.mk`` therefore names ``syn/hold_repair.tcl`` as the flow's
+``PRE_CTS_TCL`` and ``PRE_GLOBAL_ROUTE_TCL`` hook: it passes ``-max_buffer_percent 100`` to both
+repairs. The constraints, the corners and the hold check of ``syn/pnr_check.sh`` are unchanged;
+the hold buffers are counted in the cell and area figures.
+
 Results
 -------
 
@@ -1795,6 +1813,101 @@ their sub-units). Layouts run one at a time on the shared host; a unit of 2,000 
 took 8 to 99 minutes. ``make pnr`` therefore does not pass yet: a release needs every unit of
 ``SYNTH_UNITS`` with status ``ok`` under the present constraints.
 
+2026-12-21, the present constraints with the hold repair of ``syn/hold_repair.tcl`` (section
+"Layout (make pnr)"), ``make pnr UNIT=<unit> ARD_UTIL=<util> PNR_CORES=4`` on a clone of the
+tree named in the row, one unit at a time from a queue, on the host shared with a 3-job test run
+(load 7 to 9 on 8 cores); *util* is ``ARD_UTIL``, the other columns as in the tables above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - tree
+     - util
+     - synth
+     - cells
+     - area, util
+     - DRC
+     - unrouted
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - status
+   * - ard_errlog
+     - ``2b33204``
+     - 40
+     - 5,675
+     - 7,767
+     - 1,009, 50
+     - 0
+     - 0
+     - +699.7
+     - +57.8
+     - +1114.3
+     - +13.9
+     - ok
+   * - ard_scrub
+     - ``d39cf61``
+     - 40
+     - 12,984
+     - 17,248
+     - 2,256, 49
+     - 0
+     - 0
+     - +748.3
+     - +85.0
+     - +1233.5
+     - +29.3
+     - ok
+   * - ard_refresh
+     - ``d39cf61``
+     - 30
+     - 4,715
+     - 5,771
+     - 710, 35
+     - 0
+     - 0
+     - +676.2
+     - +35.3
+     - +1166.2
+     - +9.0
+     - ok
+   * - ard_timing
+     - ``d39cf61``
+     - 30
+     - 16,981
+     - 19,559
+     - 2,284, 34
+     - 0
+     - 0
+     - +479.5
+     - +94.7
+     - +1308.3
+     - +30.6
+     - ok
+
+Each unit's RTL is the same in its row's tree and in the tree that adds this run to the page
+(``git diff --stat`` from the row's tree over ``rtl/``: from ``d39cf61`` only ``rtl/cim`` changed;
+from ``2b33204`` the timing engine, the register file and the packages' timing maxima and
+reservation limits, none of them read by ard_errlog's logic). Hold buffers inserted by the
+repair after the clock tree (``4_1_cts.log``; the repair after global routing found no hold
+violation in any of them):
+ard_errlog 2,034 for 353 endpoints, ard_scrub 3,801 for 829, ard_refresh 840 for 194,
+ard_timing 2,880 for 882. Wall time from the queue's log: ard_errlog 13 minutes, ard_scrub 27,
+ard_refresh 10, ard_timing 32 (detailed routing 1,157 s, seven iterations down to 0
+violations). Worst paths: ard_errlog setup at both corners ``i_ureg_addr[3]`` ->
+``o_reg_rdata[24]`` (the register read multiplexer), hold at both ``i_ce_threshold[6]`` ->
+``g_dev[0].u_dev.mark_req_dev_r[2]``; ard_scrub setup at WC ``u_wb.hit_r[0]`` -> ``o_mw_par[13]``,
+hold at WC ``rep_data_r[168]`` -> ``u_wb.data_r[424]`` and at BC ``i_rd_ready`` ->
+``u_wb.addr_r[105]``; ard_refresh setup at WC ``i_cfg[160]`` -> ``zq_cnt_r[8]``, hold at both
+``i_cfg[192]`` -> ``g_rank[0].u_rank.o_cmd[0]``; ard_timing setup at WC ``i_row_cmd[29]`` ->
+``g_bank[15].u_act.cnt_r[1]``, hold at WC ``i_col_cmd[43]`` -> ``g_rank[0].u_rank.u_rd.cnt_r[0]``
+and at BC ``i_col_cmd[26]`` -> ``g_bank[11].u_pre.cnt_r[7]``. ``make xcheck UNIT=<unit>`` on the
+routed netlists (the benches of section "Start from X"): ard_errlog 8 of 8 control outputs
+known for 2,000 cycles after reset and 3 of 8 unknown without reset, ard_scrub 7 of 7 and 6 of
+7, ard_refresh 12 of 12 and 9 of 12: passed; ard_timing has no such bench.
+LAYOUT_MORE
 
 Start from X (make xcheck)
 ==========================
