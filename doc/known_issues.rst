@@ -87,23 +87,36 @@ Missed targets
   window: ``perf_rw_crc`` meets 75 % on seeds 1 to 8 (75.74 to 79.69 %) with the test plan's
   20,000-cycle window, which holds no REF of the busy rank; with a 60,000-cycle window that
   holds them the figure is 72.95 to 75.24 % on seeds 1, 4, 5 and 8 ("Testbench" below).
-* CI time: the test target of tree ``d39cf61`` took 14,153 CPU s (117.9 minutes on 2 idle cores
-  by the runner's estimate; 3 jobs on the 8-core host at a load of 7 to 9 beside a layout and a
-  synthesis), so CI with lint, elab and formal is at its budget of 14,400 CPU s (120 minutes on 2
-  cores) and above its aim of about 9,000 CPU s; on a 2-core host it may not end within 120
-  minutes. Not reduced. CI's 30 minutes on an idle 8-core host are not shown: every run so far
-  shared its host (``doc/testplan.rst``, "CI and regression").
-* Release layout: under the present constraints (minimum port delays of 0, tree ``35a69b1``)
-  ``make pnr`` has laid out 4 of the 16 automotive-x8 units with status ok (``ard_dfi_cmd``,
-  ``ard_safety``, ``ard_rdq``, ``ard_wrq``); ``ard_errlog``, ``ard_scrub`` and ``ard_arb`` stop in
-  the clock-tree step at the flow's hold-buffer limit (``RSZ-0060``; worst hold -55.5, -102.6 and
-  -61.6 ps): their inputs drive wide registers directly, and an input that may change at the
-  clock edge needs about 100 ps of added delay per bit against the clock tree's latency;
-  ``ard_timing`` and ``ard_refresh`` are routed under the earlier constraints only (and
-  ``ard_refresh`` has changed since); the other 7 have no routed figure, so the release check does
-  not pass (``doc/units/synthesis.rst``, "Layout (make pnr)").
-* ``make synth`` (server-rdimm) has not been run with the minimum port delays: its hold figures
-  are of the earlier constraints.
+* CI time: over its budget. The clean-clone ``bash .ci/run`` of tree ``4eaf00e`` (``JOBS=4`` on
+  the 8-core host beside a layout) took 15,654 CPU s against the budget of 14,400 (8 cores x 30
+  minutes), 130 minutes on 2 cores by CPU time, past the 120-minute limit of a 2-core host; its
+  wall time was 74 minutes. The test target alone: 14,937 CPU s (the runner's estimate 123.8
+  minutes on 2 idle cores). The figures were taken on a loaded host; no idle-host run was made.
+  The CI tier has not been reduced (``doc/testplan.rst``, "CI and regression").
+* Release layout: under the present constraints (minimum port delays of 0) ``make pnr`` has laid
+  out 8 of the 16 automotive-x8 units with status ok: ``ard_safety``, ``ard_rdq``, ``ard_wrq``
+  (tree ``35a69b1``, their RTL unchanged since), and with the hold repair of
+  ``syn/hold_repair.tcl`` (which lets the flow insert hold buffers past its 20 % limit)
+  ``ard_errlog`` (``2b33204``), ``ard_scrub``, ``ard_refresh``, ``ard_timing`` (``d39cf61``) and
+  ``ard_dfi_cmd`` (``4eaf00e``).
+  ``ard_arb`` (``4eaf00e``) routes clean but has -11.4 ps of setup slack at WC: the hold buffers
+  inserted on ``i_wq_retire_idx[0]``'s nets for its short paths lie on its long path into
+  ``cmp_wdat_r`` (one attempt; not fixed). ``ard_cim`` (``4eaf00e``) was stopped in detailed
+  routing (-1.0 ps setup after global routing). No figure under the present constraints:
+  ``ard_dfi_seq``, ``ard_regs``, ``ard_sched``, ``ard_wrpath``, and ``ard_rdret`` and
+  ``ard_port``, which are past 50,000 cells and are to be laid out as their sub-units (no
+  sub-unit split is defined yet). The release check does not pass (``doc/units/synthesis.rst``,
+  "Layout (make pnr)").
+* ``make synth`` (server-rdimm) with the minimum port delays (tree ``d39cf61``, ``ard_cim`` on
+  ``4eaf00e``): setup is met in all 16 units; the target fails on hold before placement in
+  ``ard_port`` (-50.0 ps, an input into a RAM macro's address pin, 50 ps hold time),
+  ``ard_sched`` and ``ard_cim`` (-17.4 ps) and ``ard_dfi_cmd`` (-7.5 ps): inputs captured through
+  at most one gate, with ideal clocks and no wire. The layout's hold repair is where such paths
+  get their delay; the target's hold check is not changed (``doc/units/synthesis.rst``,
+  "make synth").
+* The top-level ``make xcheck`` and any per-unit ``make xcheck`` of ``ard_timing``, ``ard_cim``,
+  ``ard_regs`` and ``ard_sched`` (no bench) have not been run on the present RTL; the top level's
+  last pass is of tree ``c343cfa``.
 
 Features not built
 ------------------

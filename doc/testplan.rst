@@ -2361,6 +2361,13 @@ simulations 9,546), 5,867 s of wall time; the runner's estimate 117.9 minutes on
 29.5 on 8 for the test target alone. Elab and formal were not run on that tree. The CPU figure
 was taken on a host at a load of 7 to 9 and is above the 9,000 CPU s aim; with lint, elab and
 formal it is at the 14,400 CPU s budget (known issues, "CI time").
+A clean-clone ``bash .ci/run`` of tree ``4eaf00e`` (the monitor's tCCD by direction merged on
+top; empty HOME, ``JOBS=4``, on the 8-core host while a layout used 4 threads): lint, test, elab
+and formal passed; 290 runs, 299 verdicts, 289 passed and 10 failed, every failure listed; lint
+326 CPU s (148 s wall), test 14,937 (4,177), elab 268 (232), formal 123 (87); in all 15,654 CPU s
+and 4,409 s of wall time, above the budget of 14,400 CPU s: by CPU time 130 minutes on 2 cores,
+past the 120-minute limit of a 2-core host (the runner's estimate for the test target alone:
+123.8 minutes on 2 idle cores, 30.9 on 8).
 
 Formal and mutants:
 

@@ -1801,17 +1801,6 @@ level come from flops on the same clock tree, whose latency and clock-to-output 
 counted); a budget that counts the driving flop's clock latency is not in this tree. None of the
 three has a routed figure under the present constraints.
 
-Laid out with status ``ok`` under the present constraints (minimum port delays): ard_dfi_cmd,
-ard_safety, ard_rdq and ard_wrq (tree ``35a69b1``). Laid out with status ``ok`` under the earlier
-constraints only, each from the tree named in its row: ard_timing (without the later checks),
-ard_refresh; ard_errlog and ard_scrub, whose layouts under the present constraints stop at the
-clock tree's hold-buffer limit. Stopped at that limit under the present constraints, never laid
-out before: ard_arb. Not laid out (no figure): ard_dfi_seq, ard_regs,
-ard_sched, ard_cim, ard_wrpath, ard_rdret, ard_port (ard_dfi_seq has the best figures of its
-earlier attempts above; ard_rdret and ard_port are past 50,000 cells and are to be laid out as
-their sub-units). Layouts run one at a time on the shared host; a unit of 2,000 to 9,000 cells
-took 8 to 99 minutes. ``make pnr`` therefore does not pass yet: a release needs every unit of
-``SYNTH_UNITS`` with status ``ok`` under the present constraints.
 
 2026-12-21, the present constraints with the hold repair of ``syn/hold_repair.tcl`` (section
 "Layout (make pnr)"), ``make pnr UNIT=<unit> ARD_UTIL=<util> PNR_CORES=4`` on a clone of the
@@ -1907,7 +1896,46 @@ and at BC ``i_col_cmd[26]`` -> ``g_bank[11].u_pre.cnt_r[7]``. ``make xcheck UNIT
 routed netlists (the benches of section "Start from X"): ard_errlog 8 of 8 control outputs
 known for 2,000 cycles after reset and 3 of 8 unknown without reset, ard_scrub 7 of 7 and 6 of
 7, ard_refresh 12 of 12 and 9 of 12: passed; ard_timing has no such bench.
-LAYOUT_MORE
+ard_cim, tree ``4eaf00e``, ``make pnr UNIT=ard_cim ARD_UTIL=40 PNR_CORES=4``, started 18:47 UTC
+after its synthesis above: 35,015 cells after the flow's synthesis, a design area of 4,800 um^2
+at 40 %; the hold repair after the clock tree found 3,721 endpoints with hold violations and
+inserted 213 hold buffers (the resizer closed the rest), the repair after global routing found
+none; the flow's metrics after global routing: worst setup slack -1.0 ps at WC, worst hold +0.2
+ps. The detailed router's first pass ended with 8,907 violations; the run was stopped by hand at
+19:42 UTC in its second iteration (40 % done, 6,728 violations, 10.7 GB resident) to free the
+layout slot for ard_arb, so the unit has no routed figure. Its setup margin after global routing
+is at zero; which path holds the -1.0 ps was not read.
+
+ard_arb, tree ``4eaf00e``, ``make pnr UNIT=ard_arb ARD_UTIL=40 PNR_CORES=4``, 19:42 to 20:15 UTC:
+13,743 cells after synthesis, 21,260 after routing, 2,696 um^2 at 53 % (die 73.7 x 73.7 um); the
+hold repair after the clock tree inserted 5,765 hold buffers for 683 endpoints (the earlier run
+stopped at the limit after 3,266), the flow's metrics after global routing +7.9 ps setup and +18.9
+ps hold; detailed routing in seven iterations to 0 violations; ``syn/pnr_check.sh``: 0 DRC, 0
+unrouted, setup -11.4 ps at WC, hold +89.4 ps at WC, setup +910.5 and hold +27.3 ps at BC, status
+negative-slack. The worst setup path at WC, ``i_wq_retire_idx[0]`` -> ``cmp_wdat_r[119]`` (the
+retire index into the CAM's registered write data), runs through 23 of the hold buffers
+(``hold*`` instances) that the repair inserted on that input's nets for its short paths: the hold
+repair costs the long path its setup margin. One attempt; not fixed (known issues).
+
+ard_dfi_cmd again, tree ``4eaf00e`` (its RTL changed after ``35a69b1``: a column command that loses
+its phase is dropped whole), ``make pnr UNIT=ard_dfi_cmd ARD_UTIL=40 PNR_CORES=4``, 20:15 to 20:20
+UTC: 2,125 cells after synthesis, 2,594 after routing, 343 um^2 at 47 % (die 29.2 x 29.2 um);
+342 hold buffers for 186 endpoints after the clock tree; detailed routing 643, 78, 48, then 0
+violations; 0 DRC, 0 unrouted, setup +1239.4 ps and hold +18.2 ps at WC, setup +1663.0 ps and
+hold +3.0 ps at BC, status ok. Worst setup path at both corners ``i_tim[483]`` ->
+``o_dfi_odt[0]``, worst hold path at both ``i_col_cmd[39]`` -> ``u_rden.rem_r[1]``. The unit has
+no ``make xcheck`` bench.
+
+Status of the release layout (the rows of this section): laid out with status ``ok`` under the
+present constraints, each from the tree named in its row, with the RTL of the present tree:
+ard_safety, ard_rdq and ard_wrq (``35a69b1``, without the hold repair setting, which they did not
+need), ard_errlog (``2b33204``), ard_scrub, ard_refresh and ard_timing (``d39cf61``) and
+ard_dfi_cmd (``4eaf00e``; its ``35a69b1`` layout is of the earlier RTL). Laid out with a negative setup slack: ard_arb (-11.4 ps at WC,
+above). Not laid out under the present constraints: ard_cim (stopped in detailed routing, above), ard_dfi_seq, ard_regs,
+ard_sched, ard_wrpath, and ard_rdret and ard_port, which are past 50,000 cells and are to be laid
+out as their sub-units. ``make pnr`` therefore does not pass yet: a release needs every unit of
+``SYNTH_UNITS`` with status ``ok`` under the present constraints.
+
 
 Start from X (make xcheck)
 ==========================

@@ -208,27 +208,28 @@ apart.
 
 Checks (each on the tree named; `doc/testplan.rst`, "CI and regression"):
 
-- `bash .ci/run` from a clean clone of the integration tree `52dc872`: elab and formal passed,
-  12,064 CPU s (101 minutes on 2 cores by CPU time); its failures led to two changes being taken
-  out (`doc/testplan.rst`); the landed tree's own CI run is the one after this commit.
-- `make formal` (tree `3bdd670`): 20 of 20 tasks PASS.
+- `bash .ci/run` from a clean clone of tree `4eaf00e` (empty HOME, `JOBS=4`): lint, test,
+  elab and formal passed (289 of 299 test verdicts, the 10 others listed); 15,654 CPU s, above
+  CI's budget of 14,400 (130 minutes on 2 cores by CPU time; `doc/known_issues.rst`).
+- `make formal` (tree `4eaf00e`, in the CI run above): 20 of 20 tasks PASS.
 - `make mutants` (tree `b967ad6`, clean): 30 killed, 0 survived, 0 waived.
 - `make coverage`: not run whole on the current tree (`doc/known_issues.rst`).
 
-Synthesis and layout on ASAP7 (`doc/units/synthesis.rst`): `make synth` (server-rdimm, every
-unit of the top level, `SYNTH_JOBS=2 SYNTH_TIMEOUT=7200`, tree `9c973c3`): all 16 units with
-no negative setup or hold slack at 2500 ps before placement (the largest `ard_port` 132,711
-cells, +482.6 ps; the tightest `ard_sched` 123,009 cells, +159.2 ps). The automotive-x8 top
-level flat (`ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8 f3ea78b`): 455,022 cells,
-+676.1 ps setup, +48.4 ps hold. These figures are of the earlier constraints; `syn/ard.sdc`
-now also sets minimum port delays of 0, and `make synth` has not been run with them. `make pnr`
-with the present constraints (tree `35a69b1`): `ard_dfi_cmd`, `ard_safety`, `ard_rdq` and
-`ard_wrq` routed with no DRC violation and positive setup and hold slack at both corners;
-`ard_errlog`, `ard_scrub` and `ard_arb` stop in the clock-tree step at the flow's hold-buffer
-limit (worst hold -55.5 to -102.6 ps); `ard_timing` and `ard_refresh` routed only under the
-earlier constraints; the other seven units have no routed figure. `make xcheck` (tree `c343cfa`): all 31
-control outputs known for 2,000 cycles after reset, 31 unknown without reset. The two-channel
-top level and the DDR5 channel have not been synthesized.
+Synthesis and layout on ASAP7 (`doc/units/synthesis.rst`), with `syn/ard.sdc`'s minimum port
+delays of 0: `make synth` (server-rdimm, every unit of the top level, `SYNTH_JOBS=4`, tree
+`d39cf61`; `ard_cim` again on `4eaf00e`): setup met in all 16 units at 2500 ps before placement
+(tightest `ard_cim` +93.6 ps, `ard_sched` +208.9 ps); the target fails on hold before placement
+in `ard_port` (-50.0 ps), `ard_sched` and `ard_cim` (-17.4 ps) and `ard_dfi_cmd` (-7.5 ps), inputs
+captured through at most one gate, for which the layout's hold repair adds delay. The automotive-x8 top
+level flat (`ARD_TIMEOUT=6600 syn/run_unit.sh top automotive_x8 f3ea78b`, earlier constraints):
+455,022 cells, +676.1 ps setup. `make pnr` with the present constraints (the last five units named with
+the flow's hold repair allowed past its buffer limit): `ard_safety`, `ard_rdq`, `ard_wrq`,
+`ard_errlog`, `ard_scrub`, `ard_refresh`, `ard_timing` and `ard_dfi_cmd` routed with no DRC violation and positive setup
+and hold slack at both corners; `ard_arb` routed with -11.4 ps setup at the slow corner;
+`ard_cim` stopped in routing; the other six units have no routed figure.
+`make xcheck` of the top level (tree `c343cfa`, not run since): all 31 control outputs known for
+2,000 cycles after reset, 31 unknown without reset. The two-channel top level and the DDR5
+channel have not been synthesized.
 
 ## Known issues
 
@@ -238,6 +239,7 @@ reasoning, and checks not run, a line and a reason each. In short: the starvatio
 missed at server-rdimm and server-ddr5 (the scheduler benches check the cap plus 32 cycles and
 miss it); the 2:1 read/write figure at server-ddr5 is missed; server-ddr5 lacks same-bank
 refresh, RFM, power-down, self-refresh, ZQ calibration, MRR and write CRC; coverage has not been
-measured on the whole suite; the release layout is not complete (4 of 16 units routed under the
-present constraints, 3 stopped at the hold-buffer limit) and
-`make gls` has no result, so release 1.0 waits.
+measured on the whole suite; CI is over its CPU budget (130 minutes on 2 cores by CPU time);
+`make synth` fails on hold before placement in four units; the
+release layout is not complete (8 of 16 units routed with status ok under the present constraints)
+and `make gls` has no result, so release 1.0 waits.
