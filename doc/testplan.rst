@@ -914,6 +914,39 @@ Tests of the command/address error handling (``dv/tests``):
   with an SRX of the rank after the recovery followed by at least the mode's number of REFs
   before its ZQ; traffic on every rank after the change, no command flagged or blocked by the
   monitor.
+* ``ref_hold_alert`` (settings of ``ref_replay_cim``; seed 1 2x, seed 2 ``+FGR=4``, seed 3 2x
+  with ``+HOLD_TRAFFIC=1``): a CA parity alert in the hold of the change to 1x, on the MR3
+  write that changes the mode. Every rank's count is left off a multiple of the mode by
+  software REFs, so that the change begins with aligning REFs; then CIM_ALERT_WIN[7:0] = 255,
+  CIM_INJ_SEL = the next MRS, INJ_CTRL CA parity once, MRS_CMD = rank 0's MR3 of 1x, REF_CTRL
+  to 1x, REF_STATUS polled until mode_hold, the driver's MR3 writes of every rank (rank 0's
+  fails parity and the recovery re-issues it) and REF_CMD.mode_done. Seed 3 keeps random reads
+  and writes on every port from before the change until the recovery has finished, so that
+  more than 16 commands of the history fall inside the window (the replay gap, counted). Checks:
+  the device model reports nothing (its FGR rule at the MR3 it executes included); from the
+  DFI alone (every REF, SRX, MR3 with its mode and its CA parity, and ALERT_n), at every MR3 of
+  every rank that passes parity and changes the rank's mode, the rank's REFs since its previous
+  mode change or SRX are a multiple of the old mode both with every REF counted and without
+  the REFs inside any alert window (CIM_ALERT_WIN[7:0] cycles back from the monitor's sight of
+  ALERT_n, taken from the DFI's ALERT_n with 4 cycles more), one such check per rank; one alert,
+  one CA parity error, rank 0's MR3 with the inverted parity after mode_hold, ALERT_n after it
+  and the re-issue of the MR3 (1x, parity good) after ALERT_n; a replay gap with traffic in the
+  hold and none without; the change complete (mode_pend clear, REF_CTRL and every device's MR3
+  in 1x); traffic on every rank before and after checked by the scoreboard, no command flagged
+  or blocked by the monitor.
+* ``ref_mode_swref`` (reset REF_LIMIT and REF_IDLE; server-rdimm seed 1 ``+RANK=0``, seed 2
+  ``+RANK=3``, automotive-x8 ``+RANK=0``): a software REF pending at the pull-in limit when a
+  change of the mode begins. The 2x mode by the driver's procedure, the controller idle until
+  the rank has pulled in 16 REF2x with an even count of the mode (REF_RANKr_STATE), REF_CMD
+  with the rank's bit, a random 20 to 120 cycles later REF_CTRL to 1x, REF_STATUS polled, the
+  MR3 writes and mode_done. Checks: mode_hold within 2 intervals of 2x of the fixed timing
+  set's tREFI plus 256 cycles plus 64 for the polling (3,440 cycles) from REF_CMD (refresh
+  page, "Mode change at run time": the software REF at the next tick, the aligning REF at the
+  one after it, then the wait after the rank's last REF); a REF of the rank on the DFI between
+  REF_CMD and the hold, REF_RANKr_STATE[23] clear in the hold, no REF between the hold and the
+  MR3 writes, an even number of REF2x on the DFI between each rank's MR3 writes, the change
+  complete (mode_pend clear, every device's MR3 in 1x), the device model's rules, and traffic
+  on every rank afterwards checked by the scoreboard, no command flagged by the monitor.
 * ``cim_tim_sat``: nine bank and bank-group timing registers (tRCD, tRP, tRC, tRTP, tWR,
   tRRD_S/L, tWTR_S/L; with ``+CCD=1`` also tCCD_S/L) written above their legal maximum (seed 1
   the maximum + 1, seed 2 0xFFFF, others random), the device model at the maxima, blocking on,

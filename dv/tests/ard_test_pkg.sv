@@ -117,6 +117,9 @@ package ard_test_pkg;
   `include "ard_test_ref_replay_cim.svh"
   `include "ard_test_ref_replay_srx.svh"
   `include "ard_test_ref_replay_mode.svh"
+  `include "ard_mr3_obs.svh"
+  `include "ard_test_ref_hold_alert.svh"
+  `include "ard_test_ref_mode_swref.svh"
   `include "ard_test_cim_tim_sat.svh"
   `include "ard_test_cim_tcopy_strb.svh"
   `include "ard_test_ddr5_base.svh"
@@ -570,6 +573,14 @@ package ard_test_pkg;
       end
       "ref_replay_mode": begin
         ard_test_ref_replay_mode t = new(env, name, seed);
+        return t;
+      end
+      "ref_hold_alert": begin
+        ard_test_ref_hold_alert t = new(env, name, seed);
+        return t;
+      end
+      "ref_mode_swref": begin
+        ard_test_ref_mode_swref t = new(env, name, seed);
         return t;
       end
       "cim_tim_sat": begin
