@@ -173,11 +173,6 @@ Weaknesses found by reasoning
   and its wait understated. The tests print how many matches had another open request of the same
   line and direction and the largest wait of the other matches (``doc/testplan.rst``, "Performance
   targets and their measurement").
-* Refresh mode change: an alert recovery whose window holds a REF and that comes while the
-  ranks already hold their REFs for the MR3 writes (a parity error on one of the driver's MR3
-  writes, say) raises the uncertain-count pulse after the hold has begun; the pulse is not
-  taken then, and the MR3 can go out with an uncertain count. Not tested (``doc/units/refresh.rst``,
-  "Refresh", "Mode change at run time").
 * Refresh mode change after an uncertain count: the rank self-refreshes first, so its queue
   traffic waits about tXSDLL plus the extra REFs and the ZQ; software that polls for the hold
   with a short limit may time out sooner than before. Not measured.

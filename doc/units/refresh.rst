@@ -79,6 +79,10 @@ Interfaces
      - in
      - per rank, a pulse from the command integrity monitor's recovery: the rank's REF count
        since its last SRX or mode change is uncertain ("Self-refresh in 2x / 4x")
+   * - ``i_rec_busy``
+     - in
+     - the command integrity monitor's recovery runs (its halt): no mode-change hold begins
+       ("Mode change at run time")
    * - ``o_fault_tmo_lp``
      - out
      - pulse: no dfi_lp_ack within the programmed time, or dfi_lp_ack still high the
@@ -154,7 +158,12 @@ Refresh
   postponed REFs and complete its REF count of the applied mode to a multiple of 2 (2x) or 4
   (4x), beyond the pull-in limit if needed (at most 3 REFs of 4x, within the standard's 32);
   no REF is pulled in meanwhile; at the pull-in limit of the mode the aligning REF waits for
-  the next tick (at most 3 intervals of 4x). A rank whose count of the 2x / 4x mode is
+  the next tick (at most 3 intervals of 4x). An aligning REF also serves a pending software
+  REF (REF_CMD[3:0]); a software REF still pending once the count is aligned and nothing is
+  owed is issued as outside a change (at the pull-in limit it waits for the next tick), and the
+  count is completed again, so that a pending software REF adds at most one interval of the
+  mode to the alignment (2x at its pull-in limit with an even count: two intervals of 2x). A
+  rank is not ready while its software REF is pending. A rank whose count of the 2x / 4x mode is
   uncertain after an alert recovery (``i_ref_unsure``, "Self-refresh in 2x / 4x") cannot be
   aligned by REFs: the DRAM's count is the rank's or one more. Such a rank first restarts its
   count: a REF if none came since its last SRX, then SRE, and at once SRX (the pending change
@@ -167,9 +176,20 @@ Refresh
   "Changing Refresh Rate" counts from the last mode change, and this unit takes the SRX with
   its extra REFs as the restart of that count as well, the reading that the device model and
   the command integrity monitor share). A rank is not ready while its count is uncertain.
-  Once every rank is so (REF_STATUS[14]
-  mode_hold) the ranks issue no REF until software has written the devices' MR3 (run-time
-  MRS on every rank) and REF_CMD[16] mode_done. A rank counts as ready only if neither the
+  Once every rank is so, the monitor's recovery is idle and more than 255 cycles (the longest
+  alert window of CIM_ALERT_WIN) have passed since each rank's last REF (from its acknowledge
+  or its cycle on the DFI, the later of the two), the hold begins (REF_STATUS[14]
+  mode_hold): the ranks issue no REF until software has written the devices' MR3 (run-time
+  MRS on every rank) and REF_CMD[16] mode_done. The wait for the alert window means that a
+  recovery that starts in the hold (a parity error on one of the MR3 writes, say) has no REF in
+  its window and re-issues none: the REF count at the MR3 writes, the MR3 that the recovery
+  re-issues included, is the same whether or not the DRAM executed the commands of the window
+  (DDR4 standard, "Command/Address Parity"), and no REF reaches the DFI in the hold (assertion
+  ``a_hold_no_ref``). A recovery before the hold whose window holds a REF makes the count
+  uncertain while the rank is not yet ready, and the rank restarts it as above. A recovery in
+  the hold that lost history entries of its window still raises the uncertain-count pulse for
+  every rank; the rank takes it as uncertain until the mode is applied, which clears it (no
+  REF of the rank lies in that window). A rank counts as ready only if neither the
   request it holds nor the one it loads in the same cycle is a REF (otherwise the hold would
   start with a REF requested in the old mode's terms, acknowledged inside the hold). The new
   mode is applied in the cycle of mode_done, every rank and its interval counter at once:
@@ -200,7 +220,8 @@ Refresh
   the timing engine takes the longer of the two modes' tRFC. Before ``i_dram_ready`` a
   mode is applied at once (initialization programs MR3). ``ard_refresh_set_mode`` in
   ``sw/`` is the procedure. The hold lasts the MRS sequence: at most one tick falls in it
-  (the debt was 0 or below at its start).
+  (the debt was 0 or below when the rank was last ready; a tick in the 256 cycles before the
+  hold that raises the debt above 0 asks for the REFs again, and the wait restarts).
 * **Self-refresh in 2x / 4x** (JEDEC DDR4 standard, "Fine Granularity Refresh Mode",
   self-refresh entry and exit). Each rank counts its REFs since the last SRX or mode change
   modulo 4. At SRX a count that is not a multiple of 2 (2x) or 4 (4x) asks for 2 (4) extra

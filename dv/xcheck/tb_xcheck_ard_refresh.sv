@@ -110,6 +110,7 @@ module tb_xcheck_ard_refresh;
     .o_rank_block          (rank_block),
     .o_rank_pd_sr          (rank_pd_sr),
     .i_ref_unsure          ({NUM_RANKS{1'b0}}),
+    .i_rec_busy            (1'b0),
     .i_dfi_row_cmd         ({ROW_CMD_W{1'b0}}),
     // DFI low-power interface
     .o_dfi_lp_ctrl_req     (dfi_lp_ctrl_req),

@@ -4,7 +4,8 @@
 // half) of the interval apart and standing still while its rank is in self-refresh; the
 // periodic ZQCS timer; per-rank queue occupancy (registered OR over the entries' valid and
 // rank); per rank the debt, ZQ and power state (ard_refresh_rank); the refresh mode change
-// (pending, hold while software writes MR3, applied on REF_CMD.mode_done); one maintenance
+// (pending, hold while software writes MR3 once every rank is ready, the monitor's recovery is
+// idle and no REF lies within an alert window, applied on REF_CMD.mode_done); one maintenance
 // request at a time to the scheduler's MNT_REFRESH requester (urgent ranks first, then the
 // lowest rank); the DFI low-power handshake and DRAM clock disable (ard_refresh_lp), started
 // only by entries that passed the command monitor to the DFI; the quiesce handshake
@@ -61,11 +62,14 @@ module ard_refresh
   // Command integrity monitor's recovery: pulse per rank, a REF of the rank in the alert
   // window was re-issued, so its REF count since the last SRX or mode change is uncertain
   input  logic [CFG.NUM_RANKS-1:0]             i_ref_unsure,
+  // Command integrity monitor's recovery in progress (its halt): no mode-change hold begins
+  input  logic                                 i_rec_busy,
   // The row command that goes to the DFI command stage, after the command integrity monitor
   // (valid low for a blocked command): the power-down and self-refresh entries and exits that
   // reach the DRAM
   // verilator lint_off UNUSEDSIGNAL
-  // (its valid, code and rank are used; phase, row and bank fields are not)
+  // (its valid, code and rank are used; phase, row and bank fields are not): also the REFs
+  // that reach the DRAM, the recovery's re-issues included
   input  row_cmd_t                             i_dfi_row_cmd,
   // verilator lint_on UNUSEDSIGNAL
   // DFI low-power interface
@@ -93,6 +97,11 @@ module ard_refresh
   localparam int unsigned NRW = (NR > 1) ? $clog2(NR) : 1;
   localparam int unsigned NR_SHIFT = $clog2(NR);
   localparam logic [TIM_W-1:0] CYC_NCK = TIM_W'(4);  // nCK per controller cycle
+  // Cycles since a rank's last REF, against the longest alert window of the command monitor
+  // (CIM_ALERT_WIN's 8-bit fields)
+  localparam int unsigned REF_AGE_W = 9;
+  localparam logic [REF_AGE_W-1:0] ALERT_WIN_MAX = 9'd255;
+  localparam logic [REF_AGE_W-1:0] REF_AGE_MAX = '1;
 
   if (!cfg_ok(CFG)) begin : g_cfg_check
     $error("ard_refresh: unsupported configuration");
@@ -439,7 +448,46 @@ module ard_refresh
     );
   end
 
-  assign all_ready = &rank_mode_ready;
+  // The hold begins only while the monitor's recovery is idle and once more than the longest
+  // alert window (CIM_ALERT_WIN, 8 bits: 255 cycles) has passed since each rank's last REF, from
+  // its acknowledge here or its cycle on the DFI, whichever is later (a REF is acknowledged a few
+  // cycles before it reaches the DFI). A recovery that starts in the hold then has no REF in its
+  // window and re-issues none: the REF count at the MR3 writes, the MR3 that a recovery
+  // re-issues included, is the same whether or not the DRAM executed the window's commands. A
+  // recovery before the hold that re-issued a REF makes the rank's count uncertain (i_ref_unsure)
+  // while the rank is not yet ready, and the rank restarts its count (ard_refresh_rank).
+  logic [RANK_W-1:0] dfi_rank;  // rank of the DFI's row command
+
+  assign dfi_rank = gb_rank(CFG, {i_dfi_row_cmd.rank, i_dfi_row_cmd.bg, i_dfi_row_cmd.ba});
+
+  logic [NR-1:0][REF_AGE_W-1:0] ref_age_r;    // cycles since the rank's last REF, saturating
+  logic [NR-1:0]                ref_clear;    // more than the longest alert window since then
+  logic                         dfi_ref;      // the DFI's row command is a REF (of dfi_rank)
+
+  assign dfi_ref = i_dfi_row_cmd.valid && (i_dfi_row_cmd.cmd == CMD_REF);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_age_r <= '0;
+    end else begin
+      for (int r = 0; r < NR; r++) begin
+        if ((rank_ack[r] && (rank_cmd[r] == CMD_REF)) ||
+            (dfi_ref && (dfi_rank == RANK_W'(r)))) begin
+          ref_age_r[r] <= '0;
+        end else if (ref_age_r[r] != REF_AGE_MAX) begin
+          ref_age_r[r] <= ref_age_r[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin : c_ref_clear
+    for (int r = 0; r < NR; r++) begin
+      ref_clear[r] = ref_age_r[r] > ALERT_WIN_MAX;
+    end
+  end
+
+  assign all_ready = (&(rank_mode_ready & ref_clear)) && !i_rec_busy;
 
   // Self-refresh state of every rank for its interval counter; power state for the units that
   // ask for rank commands (a PREA before a PHY update is not issued to such a rank)
@@ -522,12 +570,9 @@ module ard_refresh
   logic [NR-1:0] dram_lp;      // in power-down or self-refresh on the DFI (or not populated)
   logic [NR-1:0] dram_in_sr;   // in self-refresh on the DFI (or not populated)
   logic          dfi_pwr_cmd;  // the DFI's row command is a PDE, PDX, SRE or SRX
-  logic [RANK_W-1:0] dfi_rank;
 
   assign dfi_pwr_cmd = i_dfi_row_cmd.valid &&
       (i_dfi_row_cmd.cmd inside {CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX});
-  assign dfi_rank = gb_rank(CFG, {i_dfi_row_cmd.rank, i_dfi_row_cmd.bg, i_dfi_row_cmd.ba});
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dram_pd_r <= '0;
@@ -718,6 +763,10 @@ module ard_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mnt_valid |-> rank_req[mnt_rank_r]);
   a_ack_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rank_ack));
+  // No REF reaches the DFI while the ranks hold for the MR3 writes (none of the ranks' own, and
+  // no re-issue: a recovery in the hold has no REF in its alert window).
+  a_hold_no_ref :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_hold_r |-> !dfi_ref);
   // The applied mode changes only from the hold (or before the DRAM is initialized).
   a_mode_apply :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (app_shift_r != $past(

@@ -6,16 +6,15 @@
 // the extra REFs of 2x / 4x (also when a recovery left the REF count uncertain), the
 // postponed REFs and the ZQ (ACT and column commands blocked until that ZQ and tXSDLL),
 // quiesce close (PREA or SRE), software REF, ZQCS, self-refresh entry (one REF after an SRX
-// first), idle REF (postponed, then pulled in), power-down entry.
-// Power-down: postponed REFs wait; a queue entry, urgent REF, ZQ, software or self-refresh
-// request wakes the rank. Self-refresh: debt and interval count stand still; a queue entry
-// wakes the rank unless software or a quiesce holds it. A pending mode change: the rank
-// wakes, restarts an uncertain REF count of 2x / 4x by SRE and SRX (recovery), pays its
-// postponed REFs, completes its REF count of the mode (multiple of 2 / 4), holds its REFs
-// with the other ranks (i_mode_hold), and converts debt and interval count in the cycle the
-// new mode is applied (i_apply), elapsed part of the interval included.
-// Latency: a request in the cycle after its condition (registered o_req / o_cmd); the state
-// changes in the cycle after i_ack.
+// first), idle REF (postponed, then pulled in), power-down entry. Power-down: postponed REFs
+// wait; a queue entry, urgent REF, ZQ, software or self-refresh request wakes the rank.
+// Self-refresh: debt and interval count stand still; a queue entry wakes the rank unless
+// software or a quiesce holds it. A pending mode change: the rank wakes, restarts an uncertain
+// REF count of 2x / 4x by SRE and SRX (recovery), pays its postponed REFs and a pending
+// software REF, completes its REF count of the mode (multiple of 2 / 4), holds its REFs with
+// the other ranks (i_mode_hold), and converts debt and interval count when the new mode is
+// applied (i_apply), elapsed part of the interval included.
+// Latency: o_req / o_cmd registered, in the cycle after the condition; state after i_ack.
 // Handshakes: until taken (i_hold) the request follows its condition; once taken, o_req and
 // o_cmd are held until i_ack (a pulse), o_req low in the cycle after. Exits (PDX, SRX) only
 // while i_exit_ok (the DFI low-power handshake is off).
@@ -302,9 +301,16 @@ module ard_refresh_rank
             cmd_nxt = CMD_SRE;
           end else if (align_ref) begin
             // Pays the postponed REFs and completes the count of the mode; at the pull-in limit
-            // the next REF waits for the next interval (at most 3 intervals of 4x).
+            // the next REF waits for the next interval (at most 3 intervals of 4x). An aligning
+            // REF also serves a pending software REF.
             cmd_nxt = CMD_REF;
             req_nxt = can_pull || (debt_r > 7'sd0);
+          end else if (i_mode_pend && sw_ref_r) begin
+            // A software REF still pending with the count aligned: issued as outside a change
+            // (at the pull-in limit it waits for the next interval), then the count is completed
+            // again; the rank is not ready while it is pending.
+            cmd_nxt = CMD_REF;
+            req_nxt = quiet && can_pull;
           end else if (i_mode_pend) begin
             req_nxt = 1'b0;
           end else if (i_q_close && !closed_r && !i_occupied && !(i_q_sr && srx_ref_r)) begin

@@ -659,6 +659,7 @@ module ard_channel
     .o_rank_block            (refresh_rank_block),
     .o_rank_pd_sr           (refresh_rank_pd_sr),
     .i_ref_unsure           (cim_ref_unsure),
+    .i_rec_busy             (cim_halt),
     .i_dfi_row_cmd          (cim_row_cmd),
     .o_dfi_lp_ctrl_req      (o_dfi_lp_ctrl_req),
     .o_dfi_lp_data_req      (o_dfi_lp_data_req),
