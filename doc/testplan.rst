@@ -914,26 +914,28 @@ Tests of the command/address error handling (``dv/tests``):
   with an SRX of the rank after the recovery followed by at least the mode's number of REFs
   before its ZQ; traffic on every rank after the change, no command flagged or blocked by the
   monitor.
-* ``ref_hold_alert`` (settings of ``ref_replay_cim``; seed 1 2x, seed 2 ``+FGR=4``, seed 3 2x
-  with ``+HOLD_TRAFFIC=1``): a CA parity alert in the hold of the change to 1x, on the MR3
-  write that changes the mode. Every rank's count is left off a multiple of the mode by
-  software REFs, so that the change begins with aligning REFs; then CIM_ALERT_WIN[7:0] = 255,
-  CIM_INJ_SEL = the next MRS, INJ_CTRL CA parity once, MRS_CMD = rank 0's MR3 of 1x, REF_CTRL
-  to 1x, REF_STATUS polled until mode_hold, the driver's MR3 writes of every rank (rank 0's
-  fails parity and the recovery re-issues it) and REF_CMD.mode_done. Seed 3 keeps random reads
-  and writes on every port from before the change until the recovery has finished, so that
-  more than 16 commands of the history fall inside the window (the replay gap, counted). Checks:
-  the device model reports nothing (its FGR rule at the MR3 it executes included); from the
-  DFI alone (every REF, SRX, MR3 with its mode and its CA parity, and ALERT_n), at every MR3 of
-  every rank that passes parity and changes the rank's mode, the rank's REFs since its previous
-  mode change or SRX are a multiple of the old mode both with every REF counted and without
-  the REFs inside any alert window (CIM_ALERT_WIN[7:0] cycles back from the monitor's sight of
-  ALERT_n, taken from the DFI's ALERT_n with 4 cycles more), one such check per rank; one alert,
-  one CA parity error, rank 0's MR3 with the inverted parity after mode_hold, ALERT_n after it
-  and the re-issue of the MR3 (1x, parity good) after ALERT_n; a replay gap with traffic in the
-  hold and none without; the change complete (mode_pend clear, REF_CTRL and every device's MR3
-  in 1x); traffic on every rank before and after checked by the scoreboard, no command flagged
-  or blocked by the monitor.
+* ``ref_hold_alert`` (settings of ``ref_replay_cim``; seed 1 2x, seed 2 ``+FGR=4``, at
+  server-rdimm seed 3 2x with ``+HOLD_TRAFFIC=1``): a CA parity alert in the hold of the change
+  to 1x, on the MR3 write that changes the mode. Every rank's count is left off a multiple of
+  the mode by software REFs, so that the change begins with aligning REFs; then
+  CIM_ALERT_WIN[7:0] = 255, CIM_INJ_SEL = the next MRS, INJ_CTRL CA parity once, MRS_CMD = rank
+  0's MR3 of 1x, REF_CTRL to 1x, REF_STATUS polled until mode_hold, the driver's MR3 writes of
+  every rank (rank 0's fails parity and the recovery re-issues it) and REF_CMD.mode_done. Seed 3
+  keeps random reads and writes (80 % full-line writes) on every port from before the change
+  until the recovery has finished, so that more than 16 commands of the history fall inside the
+  window (the replay gap, counted); at automotive-x8 the 8-entry write queue, whose entries
+  retire no sooner than the window (``SCHED_RETIRE``), keeps at most 8 writes in a window, so
+  the case does not arise there. Checks: the device model reports nothing (its FGR rule at the
+  MR3 it executes included); from the DFI alone (every REF, SRX, MR3 with its mode and its CA
+  parity, and ALERT_n), at every MR3 of every rank that passes parity and changes the rank's
+  mode, the rank's REFs since its previous mode change or SRX are a multiple of the old mode
+  both with every REF counted and without the REFs inside any alert window (CIM_ALERT_WIN[7:0]
+  cycles back from the monitor's sight of ALERT_n, taken from the DFI's ALERT_n with 4 cycles
+  more), one such check per rank; one alert, one CA parity error, rank 0's MR3 with the inverted
+  parity after mode_hold, ALERT_n after it and the re-issue of the MR3 (1x, parity good) after
+  ALERT_n; a replay gap with traffic in the hold and none without; the change complete
+  (mode_pend clear, REF_CTRL and every device's MR3 in 1x); traffic on every rank before and
+  after checked by the scoreboard, no command flagged or blocked by the monitor.
 * ``ref_mode_swref`` (reset REF_LIMIT and REF_IDLE; server-rdimm seed 1 ``+RANK=0``, seed 2
   ``+RANK=3``, automotive-x8 ``+RANK=0``): a software REF pending at the pull-in limit when a
   change of the mode begins. The 2x mode by the driver's procedure, the controller idle until
@@ -2887,6 +2889,40 @@ and the line's plusargs), two at a time, on the shared host.
   ``quiesce_tmo``, ``quiesce_scrub``, ``quiesce_skew``, ``lp``, ``refresh_pwr``. ``make lint
   JOBS=2`` and ``make elab`` pass on ``ae72cd4``. Not run on this tree: the rest of the CI
   tier.
+
+Runs of the refresh mode change with an alert in the hold and a pending software REF
+------------------------------------------------------------------------------------
+
+``dv/run_tests.py --tier full --jobs 2 --build-jobs 2 --only <name>`` (one build per
+configuration, then ``--no-build``), on the shared host. "Before" is the RTL of tree
+``5856007`` with the tests of tree ``f280856`` (at server-rdimm seed 3 of ``ref_hold_alert``
+with an earlier form of its traffic, batches of 8 transactions per port); "after" is the tree
+that adds this section.
+
+* ``ref_hold_alert`` before: fails at every line. server-rdimm seed 1 (2x): mode_hold read at
+  cycle 2668, 192 cycles after REF_CTRL; rank 0's MR3 with the inverted parity at 2747,
+  ALERT_n at 2749, its re-issue at 2957 after the re-issue of the four aligning REFs; the run
+  stops at the device model's "FGR: rank 1 nCK 18128: refresh mode 2x -> 1x after 5 REFs of the
+  2x mode". The same binary with ``+verilator+error+limit+1000`` runs on: the test's own check
+  fails at every rank (rank 0 at the re-issued MR3, cycle 2957, and ranks 1 to 3: 5 REFs of
+  2x with every REF counted, 4 without those of the window), the device model flags ranks 1 to
+  3 only. Seed 2 (4x): "FGR: rank 2 nCK 20188: refresh mode 4x -> 1x after 5 REFs of the 4x
+  mode"; seed 3: "FGR: rank 1 nCK 18332", 5 REFs of 2x. automotive-x8 seed 1: the device model
+  reports nothing, the test's check fails: "rank 0: MR3 2x -> 1x at cycle 2036 after 5 REFs of
+  the 2x mode (every REF executed)" (4 without the window); seed 2: cycle 2160, 5 REFs of 4x;
+  a seed 3 there found no replay gap (at most 8 writes in a window, see the test's entry) and
+  is not listed.
+* ``ref_mode_swref`` before: fails at server-rdimm, mode_hold 25,088 cycles after REF_CMD
+  against the bound of 3,440 (seed 1 rank 0, REF_CTRL 105 cycles after REF_CMD; seed 2 rank 3,
+  57 cycles), then the change completes with an even count at every rank. Not run before at
+  automotive-x8.
+* ``ref_hold_alert`` after: all five lines pass. Hold read 432 cycles (2x) and 720 cycles (4x)
+  after REF_CTRL, 528 with traffic; the recovery re-issues only the MR3 (one command; seed 3 at
+  server-rdimm with one replay gap, 310 writes checked); at every rank's MR3 to 1x 4 REFs of
+  the mode in both cases of the window (rank 3 in 4x: 8); the device model reports nothing.
+* ``ref_mode_swref`` after: all three lines pass; mode_hold 3,212 (server-rdimm rank 0), 3,352
+  (rank 3) and 3,320 (automotive-x8) cycles after REF_CMD, within 3,440; 18 REF2x between the
+  MR3 writes of the rank with the software REF, 16 or 18 at the others.
 
 Measured so far
 ===============
