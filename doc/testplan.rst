@@ -2914,8 +2914,9 @@ that adds this section.
   is not listed.
 * ``ref_mode_swref`` before: fails at server-rdimm, mode_hold 25,088 cycles after REF_CMD
   against the bound of 3,440 (seed 1 rank 0, REF_CTRL 105 cycles after REF_CMD; seed 2 rank 3,
-  57 cycles), then the change completes with an even count at every rank. Not run before at
-  automotive-x8.
+  57 cycles), then the change completes with an even count at every rank; at automotive-x8
+  25,060 cycles (REF_CTRL 77 cycles after REF_CMD; built from an export of the "before" tree
+  in the build folder).
 * ``ref_hold_alert`` after: all five lines pass. Hold read 432 cycles (2x) and 720 cycles (4x)
   after REF_CTRL, 528 with traffic; the recovery re-issues only the MR3 (one command; seed 3 at
   server-rdimm with one replay gap, 310 writes checked); at every rank's MR3 to 1x 4 REFs of
@@ -2923,6 +2924,10 @@ that adds this section.
 * ``ref_mode_swref`` after: all three lines pass; mode_hold 3,212 (server-rdimm rank 0), 3,352
   (rank 3) and 3,320 (automotive-x8) cycles after REF_CMD, within 3,440; 18 REF2x between the
   MR3 writes of the rank with the software REF, 16 or 18 at the others.
+* After, ``--only ref_replay_mode`` (seed 1 2x, seed 2 ``+FGR=4``, both configurations) and
+  ``--only refresh_mode`` pass (server-rdimm ``refresh_mode`` 586 s, automotive-x8 46 s).
+  Not run on this tree: the rest of the lists, the unit benches, ``make lint`` beyond the
+  format check, ``make elab`` and the formal proofs.
 
 Measured so far
 ===============
