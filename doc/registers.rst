@@ -1331,7 +1331,9 @@ DFI sequencer, handshake timeouts and watchdogs
      - RW
      - 0x00100000
      - [23:0] cycles an AXI transaction may be outstanding (0: off); reported between 1 and 1.125
-       times the limit
+       times the limit after the transaction's start (its AR or AW out of the port's FIFO) or,
+       for a response waiting for its AXI handshake, after the cycle in which it reached the
+       head of its R or B FIFO (``doc/units/safety.rst``, "Port watchdogs")
    * - 0xB04
      - WDOG_REFRESH
      - RW

@@ -308,7 +308,8 @@ idle row-hit read latency  see below                                            
 starvation                 4 ports, single-line transactions (INCR 2 x 32 B),     <= 160
                            each a read or a write with probability 1/2, at
                            uniform random lines among 4,096 per port (the first
-                           4,096 lines of the port's 1 MiB region, preloaded),
+                           4,096 lines of the port's 1 MiB region, port p from
+                           AXI address p x 1 MiB, preloaded),
                            AXI ID and AxQOS uniform from 16 values, up to 64
                            reads and 32 writes outstanding per port (the port's
                            limits), every port saturating, ``starve_cap`` = 128

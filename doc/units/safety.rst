@@ -176,9 +176,16 @@ R head timer runs meanwhile. The handshakes happen in the port clock domain;
 ``ard_port_retire`` (one for B, one for R) follows the FIFO's read pointer, which the FIFO's
 full flag already synchronizes to the controller domain, and names the waiting head's ID (see
 ``doc/units/port.rst``, "Response FIFO heads"). The supervisor ticks every WDOG_PORT / 8 cycles;
-ages saturate. An age or a head timer reaching 9 reports once: between 1 and 1.125 times the
-limit after the transaction's start, or after the FIFO's last handshake; a transaction whose
-end is applied in the cycle does not report. A response behind the FIFO head is not timed alone:
+ages saturate. An age or a head timer reaching 9 reports once, between 1 and 1.125 times the
+limit (plus the few cycles of the report's registers) after the point it counts from: a
+transaction's age from the transaction's start (a read's AR, a write's AW out of its FIFO)
+until its end inside the controller (the read table frees the entry; the write's B enters the
+B FIFO); a response waiting for its AXI handshake from the cycle in which it reached the head
+of its FIFO as the controller domain sees it (the handshake of the response before it, or its
+own entry into an empty FIFO). A write whose B waits for BREADY is therefore timed from its B's
+arrival at the head of the B FIFO, not from its AW handshake or its BVALID (BVALID follows the
+arrival by the FIFO's pointer synchronization). A transaction whose end is applied in the cycle
+does not report. A response behind the FIFO head is not timed alone:
 a master that takes at least one response per limit is not reported. The first report is kept
 in WDOG_PORT_INFO (port, direction, ID) until FAULT_SRC_STATUS bit 23 is cleared.
 
