@@ -173,6 +173,15 @@ Weaknesses found by reasoning
   and its wait understated. The tests print how many matches had another open request of the same
   line and direction and the largest wait of the other matches (``doc/testplan.rst``, "Performance
   targets and their measurement").
+* DDR4 device model, refresh mode change after a CA parity alert: in ``ref_hold_alert`` on the
+  tree before the refresh manager's wait for the alert window, the model's FGR rule flagged
+  ranks 1 to 3 but not rank 0 at its re-issued MR3 write, where the test's own count from the
+  DFI found 5 REFs of 2x; why the model's count of rank 0 differs is not analysed (the test's
+  DFI check covers the case).
+* Refresh mode change: the hold waits until more than 255 cycles have passed since every
+  rank's last REF and the monitor's recovery is idle, so software that polls for the hold
+  waits up to that much longer (the ``ref_hold_alert`` runs: 432 cycles from REF_CTRL in 2x,
+  720 in 4x).
 * Refresh mode change after an uncertain count: the rank self-refreshes first, so its queue
   traffic waits about tXSDLL plus the extra REFs and the ZQ; software that polls for the hold
   with a short limit may time out sooner than before. Not measured.

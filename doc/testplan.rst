@@ -2927,8 +2927,13 @@ that adds this section.
   MR3 writes of the rank with the software REF, 16 or 18 at the others.
 * After, ``--only ref_replay_mode`` (seed 1 2x, seed 2 ``+FGR=4``, both configurations) and
   ``--only refresh_mode`` pass (server-rdimm ``refresh_mode`` 586 s, automotive-x8 46 s).
-  Not run on this tree: the rest of the lists, the unit benches, ``make lint`` beyond the
-  format check, ``make elab`` and the formal proofs.
+* On the mend's tree ``5346506`` (``--jobs 4``): ``--only refresh`` (``refresh``,
+  ``refresh_fgr`` three, ``refresh_pwr``, ``refresh_sr_rmw``, ``refresh_mode``,
+  ``refresh_limit`` two, ``wdog_refresh``, ``failsafe_wdog_refresh`` at both DDR4
+  configurations) 22 of 22 pass, and ``--only ref_replay`` (``ref_replay_cim``,
+  ``ref_replay_srx``, ``ref_replay_mode``, two lines each at both) 12 of 12; the
+  ``ard_refresh_rank`` proof passes; ``make lint`` (three configurations, Verible format, C99
+  of ``sw/``) and ``make elab`` pass. The CI tier of the whole tree: "CI and regression".
 
 Measured so far
 ===============
