@@ -107,7 +107,7 @@ Missed targets
   ``syn/hold_repair.tcl`` (which lets the flow insert hold buffers past its 20 % limit)
   ``ard_errlog`` (``2b33204``), ``ard_scrub``, ``ard_timing`` (``d39cf61``), ``ard_dfi_cmd``
   (``4eaf00e``), ``ard_dfi_seq``, ``ard_regs``, ``ard_arb`` (``ae5ee13``; ``ard_arb`` with the
-  repair's setup margin of 50 ps, ``syn/config.mk``) and ``ard_refresh`` (``5021fa9``). No
+  repair's setup margin of 50 ps, ``syn/config.mk``) and ``ard_refresh`` (``5346506``). No
   figure under the present constraints: ``ard_cim`` (its RTL changed after its attempt of
   ``4eaf00e``, which was stopped in detailed routing; not run again), ``ard_sched``, and
   ``ard_wrpath``, ``ard_rdret`` and ``ard_port``, which are past 50,000 cells and are to be laid

@@ -512,6 +512,13 @@ registers, worst setup +89.5 ps (in2out, 30 levels, ``i_row_cmd[28]`` -> ``o_row
 +392.9 ps (46), hold -17.4 ps as before, status negative-slack on that hold only. The other
 14 units' RTL is that of the whole run above.
 
+After the refresh manager's mode-change mend (the hold waits for the monitor's recovery to be
+idle and for more than the longest alert window after each rank's last REF; a pending software
+REF is issued during a change), ``make synth SYNTH_UNITS=ard_refresh SYNTH_JOBS=1`` on tree
+``5346506`` (a clone of that commit, 06:21 UTC, no layout running): 13,887 cells, 992
+registers, worst setup +679.4 ps (in2reg, 26 levels, ``i_cfg[161]`` -> ``zq_cnt_r[15]``), r2r
++898.3 ps (28), hold +1.2 ps, status ok.
+
 The whole flow (floorplan to route) runs from the same configuration and SDC, one
 automotive-x8 unit at a time, with ``make pnr UNIT=<module>`` (section "Layout (make pnr)").
 
@@ -1969,12 +1976,19 @@ of 19, ard_refresh 12 of 12 and 9 of 12: passed; ard_regs has no such bench. ard
 laid out again (its earlier attempt took over 55 minutes before detailed routing's second
 iteration and 10.7 GB).
 
+ard_refresh again after the mode-change mend (tree ``5346506``, a clone of that commit), ``make
+pnr UNIT=ard_refresh ARD_UTIL=30 PNR_CORES=4``, 07:23 to 07:46 UTC, the only layout, other
+builds of the host at 4 jobs: 6,113 cells after routing, 746 um^2 at 35 %, 957 hold buffers; 0
+DRC, 0 unrouted, setup +655.8 and hold +30.5 ps at WC, setup +1142.8 and hold +8.8 ps at BC,
+status ok. ``make xcheck UNIT=ard_refresh`` on that netlist: 12 of 12 control outputs known
+for 2,000 cycles after reset, 9 of 12 unknown without reset: passed.
+
 Status of the release layout (the rows of this section): laid out with status ``ok`` under the
 present constraints, each from the tree named in its row, with the RTL of the present tree:
 ard_safety, ard_rdq and ard_wrq (``35a69b1``, without the hold repair setting, which they did not
 need), ard_errlog (``2b33204``), ard_scrub and ard_timing (``d39cf61``), ard_dfi_cmd
 (``4eaf00e``), ard_dfi_seq, ard_regs and ard_arb (``ae5ee13``, ard_arb with its setup margin)
-and ard_refresh (``5021fa9``): 11 of the 16 units. Not laid out under the present constraints:
+and ard_refresh (``5346506``): 11 of the 16 units. Not laid out under the present constraints:
 ard_cim (its RTL changed since the attempt stopped in detailed routing, above; not run again),
 ard_sched, and ard_wrpath (53,232 cells in the automotive-x8 top level of ``a797038``),
 ard_rdret and ard_port, which are past 50,000 cells and are to be laid out as their sub-units

@@ -220,7 +220,7 @@ Checks (each on the tree named; `doc/testplan.rst`, "CI and regression"):
 
 Synthesis and layout on ASAP7 (`doc/units/synthesis.rst`), with `syn/ard.sdc`'s minimum port
 delays of 0: `make synth` (server-rdimm, every unit of the top level, `SYNTH_JOBS=4`, tree
-`d39cf61`; `ard_refresh` and `ard_cim` again on the present RTL, trees `530d270` and
+`d39cf61`; `ard_refresh` and `ard_cim` again on the present RTL, trees `5346506` and
 `f398140`): setup met in all 16 units at 2500 ps before placement (tightest `ard_cim` +89.5 ps,
 `ard_sched` +208.9 ps); the target fails on hold before placement in `ard_port` (-50.0 ps),
 `ard_sched` and `ard_cim` (-17.4 ps) and `ard_dfi_cmd` (-7.5 ps), inputs captured through at
@@ -233,7 +233,7 @@ margin of 50 ps): `ard_safety`, `ard_rdq`, `ard_wrq`, `ard_errlog`, `ard_scrub`,
 DRC violation and positive setup and hold slack at both corners; `ard_cim` and `ard_sched` have
 no routed figure, and `ard_wrpath`, `ard_rdret` and `ard_port` are past 50,000 cells with no
 sub-unit split defined. `make xcheck` of the routed `ard_dfi_seq`, `ard_arb` and `ard_refresh`
-passed (tree `ae5ee13` and `5021fa9`).
+passed (trees `ae5ee13` and `5346506`).
 `make xcheck` of the top level (tree `c343cfa`, not run since): all 31 control outputs known for
 2,000 cycles after reset, 31 unknown without reset. The two-channel top level and the DDR5
 channel have not been synthesized.
