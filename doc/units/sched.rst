@@ -339,13 +339,48 @@ then two builds of the first form; none is in this tree):
   (ACTs at once), with the service limit: 72.45 %. The figures move by one to two points
   between forms of about equal throughput (the schedule diverges after any change).
 
+Trace of seed 1 on tree ``5856007`` (the same probe; 72.84 %): refresh 5.24 % of the window
+(162 to 167 cycles from the last column command before each of the seven REFs to the first
+after it), within 12 cycles of a switch to reads 4.62 %, to writes 3.19 %, read mode with read
+hits pending 3.43 % (nearly all of them in rows opened and not yet read, waiting for tRCD),
+with misses only 1.35 %, write mode with write hits pending 7.99 %, with misses only 1.31 %;
+141 read batches of 75.8 reads and 140 write batches of 36.1 writes. The admission hold is on
+in 27 % of the cycles but in 16 % of the read-mode cycles (30.1 entries pending on average):
+a read batch seldom meets the throttle's end and runs down to 6 pending reads on average
+(26 writes), its last cycles waiting for the rows of its last misses.
+
+Forms tried on that tree (a scratch build with each rule behind a plusarg; none is in this
+tree; ``perf_rw_crc`` seeds 1, 4, 5 against 72.84, 71.87, 71.07 %):
+
+* Early REF: a busy rank one REF short of its postponement limit asks for its REF, not urgent,
+  32 cycles before the tick that would make it urgent, so that the ACT block of the selected
+  request lets tRAS pass while the open rows' hits are served. 73.06, 71.20, 71.30 %. The gap
+  after a read batch fell to 154 cycles (tRTP, tRP, tRFC, tRCD and the pipeline); after a write
+  batch it stayed at 164 to 166 (the write recovery holds the PREA whenever the writes stop).
+  The busy rank's debt then never reaches its postponement limit, against the refresh page's
+  rule and the ``refresh_limit`` test's check of a busy rank (reasoned, not run). Not kept.
+* REF at the switch from writes to reads: a busy rank one REF short of the limit, with its
+  tick within 200 cycles, takes its REF as urgent at the next such switch. 72.77, 70.92,
+  70.98 %: every REF came at a switch, but 163 to 170 cycles after the last write, since the
+  urgent request blocks the rank three cycles after the switch, the reads' ACTs of those
+  cycles hold the PREA for tRAS, and the write recovery holds it anyway.
+* Batch ends (seeds 5 / 4): once a read batch is to end under the throttle, no new read row
+  (the read direction's row commands held) until it ends: 71.77 / 71.57 %; the wait for rows
+  opened and not yet read limited to 8 cycles: 71.28 / 71.64 %; a read batch under the
+  throttle that ends when no read hit is pending while writes have hits: 71.07 / 71.87 %
+  (the rule never applied); a write batch past ``wr_min_batch`` that ends when no write hit
+  is pending while reads have hits: 71.67 / 71.81 %; the write batch's end level 12 instead of
+  ``wr_lo_wm`` (8): 70.68 % (seed 5); writes at least the reads less 4 for the throttle's end:
+  71.07 % (seed 5, the rule never applied).
+
 Seeds with the refresh window: test plan, "Performance targets and their measurement". What
-limits the figure: with all traffic in one rank the refresh costs about 4.8 % of the cycles,
-so 75 % with refresh needs about 79 % without it; the switches (8 to 9 %) and the CRC burst
-(6 %) are the rest of the loss. Not built: a refresh pulled in at the
-end of a write batch, when the turnaround costs anyway (the refresh manager asks for a busy
-rank's REF only when it is urgent), and a bank-group choice for consecutive writes under CRC
-(tCCD_L), which would add a level to the pick.
+limits the figure: with all traffic in one rank the refresh costs about 4.8 % of the cycles
+(tRP + tRFC + tRCD), so 75 % with refresh needs about 79 % without it; the switches (8 to
+9 %) and the CRC burst (6 %) are the rest of the loss. A refresh rule can remove only the
+drain and at most one turnaround per REF, about 10 to 15 cycles of the 3,120 of each tREFI
+(0.3 to 0.5 % of the window), which the forms above did not separate from the one to two
+points by which the schedule moves between forms. Not built: a bank-group choice for
+consecutive writes under CRC (tCCD_L), which would add a level to the pick.
 
 Starvation bound under full load
 ================================
