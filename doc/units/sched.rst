@@ -339,13 +339,50 @@ then two builds of the first form; none is in this tree):
   (ACTs at once), with the service limit: 72.45 %. The figures move by one to two points
   between forms of about equal throughput (the schedule diverges after any change).
 
+Trace of seed 5 on tree ``5856007`` (71.07 %; the per-cycle probe in a scratch build, not
+committed, classifying every cycle of the window without a column command by the state of its
+pick): refresh 5.34 %; write mode with stage-1 write candidates that the previous WR blocks at
+distance 1 (the CRC burst) 5.04 %; within 12 cycles of a switch to reads 4.26 %, to writes
+3.23 %; write mode with every stage-1 candidate in the bank group of the command in the output
+register (tCCD_L) 2.27 %, read mode likewise 2.02 %; write hits pending but none a stage-1
+candidate (tRCD after their ACT, the in-flight masks) 1.96 %, reads 1.73 %; write mode without
+a write hit 2.23 %, read mode without a read hit 0.86 %.
+
+* The tCCD_L cycles are not an order effect: in 86 % of them a single bank has a column
+  candidate, and in 72 % the queue holds three pending hits or fewer, so no pick finds another
+  bank group. Forms tried (a scratch build, each behind a plusarg, seeds 5 / 4 against 71.07 /
+  71.87 %): a column candidate outside the bank groups of the last two column commands preferred
+  below urgency: 71.10 / 71.95 %; the bank group with the most pending hits of the queue (other
+  than the last command's) preferred: 71.13 / 71.05 % with exact counts, 72.11 / 71.16 % with
+  the count of banks with a hit plus banks with two (the trace of the exact form: tCCD_L cycles
+  4.79 % instead of 4.29 %). Not kept.
+* Switches to reads are at their floor: the first RD comes 8.0 cycles after the last WR on
+  average (1.9 to the switch, 6.1 after it), the write-to-read turnaround with CRC (31 nCK),
+  and 145 of the 150 switches find read hits pending (12 on average); the rows that write misses
+  closed do not delay the first RD.
+* Switches to writes: 102 of 150 come under the throttle with write hits pending, the first WR
+  0.8 cycles after the switch; 25 come for a starved write with no write hit pending, the first
+  WR 15.6 cycles after the switch (PRE, ACT, tRCD) while read hits wait. A batch that a starved
+  entry of the other direction ends after 8 commands ending only once that direction has a
+  pending hit (the 32-cycle limit unchanged; a working tree of ``5856007``, ``dv/run_tests.py
+  --only top.server_rdimm.perf_``): seeds 1 to 8 72.73, 72.66, 73.40, 72.58, 72.33, 74.54,
+  73.87, 73.03 % (before: 71.07 to 73.96 %; 0.46 points more on average, seeds 1 and 2 0.1
+  and 0.2 points less), ``perf_seq`` 94.78 %, ``perf_rand2r`` 78.58 %, idle 10 and 18 cycles, but
+  ``perf_starve`` 567 cycles from the handshake and 313 from the queue insertion (221 before;
+  not traced: a starved write whose row the read batch does not open can wait up to the
+  32-cycle limit). Not kept.
+* Scratch forms as above: write misses kept from closing a row with pending read hits in the
+  last 4 commands of a write batch (below ``wr_min_batch``): 70.98 % on seed 5. The read row
+  pick ahead of the write row pick for ACTs in the last 4 commands of a write batch: 65.97 /
+  66.92 % (seeds 5 / 4; the write batches lose the row slot). Not kept.
+
 Seeds with the refresh window: test plan, "Performance targets and their measurement". What
 limits the figure: with all traffic in one rank the refresh costs about 4.8 % of the cycles,
 so 75 % with refresh needs about 79 % without it; the switches (8 to 9 %) and the CRC burst
-(6 %) are the rest of the loss. Not built: a refresh pulled in at the
-end of a write batch, when the turnaround costs anyway (the refresh manager asks for a busy
-rank's REF only when it is urgent), and a bank-group choice for consecutive writes under CRC
-(tCCD_L), which would add a level to the pick.
+(5 to 6 %) are most of the rest, and the tCCD_L and tRCD cycles come from too few banks with
+served hits at once (one bank in most of them), which the admission limit bounds. Not built: a
+refresh pulled in at the end of a write batch, when the turnaround costs anyway (the refresh
+manager asks for a busy rank's REF only when it is urgent).
 
 Starvation bound under full load
 ================================
