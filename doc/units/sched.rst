@@ -369,8 +369,9 @@ a write hit 2.23 %, read mode without a read hit 0.86 %.
   73.87, 73.03 % (before: 71.07 to 73.96 %; 0.46 points more on average, seeds 1 and 2 0.1
   and 0.2 points less), ``perf_seq`` 94.78 %, ``perf_rand2r`` 78.58 %, idle 10 and 18 cycles, but
   ``perf_starve`` 567 cycles from the handshake and 313 from the queue insertion (221 before;
-  not traced: a starved write whose row the read batch does not open can wait up to the
-  32-cycle limit). Not kept.
+  not traced). With the wait for a hit limited to 8 cycles of the starved entry (scratch):
+  seed 5 71.51 %, ``perf_starve`` 599 and 320 cycles, so the longer wait is not the cause.
+  Not kept.
 * Scratch forms as above: write misses kept from closing a row with pending read hits in the
   last 4 commands of a write batch (below ``wr_min_batch``): 70.98 % on seed 5. The read row
   pick ahead of the write row pick for ACTs in the last 4 commands of a write batch: 65.97 /
