@@ -24,14 +24,16 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   AXI handshake (AR, or the last W beat) to the column command less refresh, 567 cycles
   against 160 with a starvation cap of 128, with the load run until the window that holds the
   busy rank's refresh has passed (``dv/run_tests.py --tier full --only top.server_rdimm.perf_``,
-  tree ``caaa6d0``; seeds 2 and 3, the binary run alone: 554 and 550; 530 on ``d39cf61`` with
-  the earlier load of 1,500 transactions per port). The largest of seed 1, a write inside the
+  tree ``caaa6d0``; over any draw of the load at most 810 cycles, a bound from seeds 1 to 24
+  on tree ``5856007``, README "Measured results"; 530 on ``d39cf61`` with the earlier load of
+  1,500 transactions per port). The largest of seed 1, a write inside the
   window, spent 407 cycles from its last W beat to its queue insert (in the port and the
   arbiter, in front of the queues that the admission throttle holds at their limit of pending
   entries) and 300 in the write queue, 140 of them in a refresh; not fixed.
 * ``top.server_rdimm.perf_starve.s1.starve_queue``: the largest wait from the queue insertion
-  to the column command less refresh, 221 cycles against 160 (same runs; seeds 2 and 3: 357 and
-  351; 217 on ``d39cf61`` with the earlier load); a starved write and a starved read of one
+  to the column command less refresh, 221 cycles against 160 (same runs; over any draw at most
+  520 cycles, the same kind of bound; 217 on ``d39cf61`` with the earlier load); a starved
+  write and a starved read of one
   bank and different rows close each other's row across batch switches (``doc/units/sched.rst``,
   "Starvation bound under full load"). A scheduler with a bank owner for starved entries, an
   immediate batch end and an aged pick class reached 179 to 195 cycles in three forms (trees
@@ -44,11 +46,12 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   largest wait from the AXI handshake to the column command less REFab time over both
   subchannels, 451 cycles against 160, with the load run until the window that holds the busy
   ranks' refresh has passed (``dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf``,
-  tree ``caaa6d0``; seeds 2 and 3, the binary run alone: 417 and 389; 434 on ``d39cf61`` with
-  the earlier load of 1,500 transactions per port); not fixed.
+  tree ``caaa6d0``; over any draw at most 560 cycles, the same kind of bound; 434 on
+  ``d39cf61`` with the earlier load of 1,500 transactions per port); not fixed.
 * ``top.server_ddr5.ddr5_perf_starve.s1.starve_queue``: the largest wait from the queue
-  insertion at server-ddr5, 206 cycles against 160 (same runs; seeds 2 and 3: 188 and 173; 163
-  on ``d39cf61`` with the earlier load); a starved miss behind a write's recovery takes about 40
+  insertion at server-ddr5, 206 cycles against 160 (same runs; over any draw at most 230
+  cycles, the same kind of bound; 163 on ``d39cf61`` with the earlier load); a starved miss
+  behind a write's recovery takes about 40
   cycles at DDR5, more than the 32-cycle margin; not fixed. The test's own verdict
   (``top.server_ddr5.ddr5_perf_starve.s1``: 19,458 inserts, all matched) passes.
 * ``unit.sched.s1.starve``, ``unit.sched.s2.starve``, ``unit.sched.s3.starve``,
@@ -69,9 +72,10 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   bound under full load").
 * ``top.server_ddr5.ddr5_perf_rw.s1``: 2:1 read/write mix at server-ddr5 without write CRC
   (DDR5 write CRC is not built), over the window that holds the busy ranks' refresh: 71.00 %
-  against 75 %, seeds 2 to 5 71.23 to 72.22 % (tree ``caaa6d0``, ``dv/run_tests.py --tier full
-  --only top.server_ddr5.ddr5_perf`` and the same binary with ``+TEST=ddr5_perf_rw
-  +SEED=<n>``); read/write turnarounds and row misses of the adaptive page policy at DDR5
+  against 75 % (tree ``caaa6d0``, ``dv/run_tests.py --tier full --only
+  top.server_ddr5.ddr5_perf``); over any draw at least 70 %, the same kind of bound (seeds 1 to
+  24 on tree ``5856007``, the same binary with ``+TEST=ddr5_perf_rw +SEED=<n>``); read/write
+  turnarounds and row misses of the adaptive page policy at DDR5
   (``doc/units/ddr5.rst``, "Performance at server-ddr5").
 * ``top.server_rdimm.perf_rw_crc.s1``, ``top.server_rdimm.perf_rw_crc.s4`` and (full list only)
   ``top.server_rdimm.perf_rw_crc.s2``, ``top.server_rdimm.perf_rw_crc.s3``,
@@ -80,7 +84,8 @@ test`` (the CI tier) does not hold and ``make regress`` does.
   with write CRC at server-rdimm over the window that holds the busy rank's refresh (rank 0,
   7 x tREFI): 72.84, 72.86, 72.89, 71.87, 71.07, 73.96, 73.12 and 72.67 % on seeds 1 to 8
   against 75 % (tree ``caaa6d0``, ``dv/run_tests.py --tier full --only
-  top.server_rdimm.perf_``). Every seed met 75 % over the earlier window, which held no REF of
+  top.server_rdimm.perf_``); over any draw at least 68 %, the same kind of bound (seeds 1 to
+  24 on tree ``5856007``). Every seed met 75 % over the earlier window, which held no REF of
   rank 0 (75.74 to 79.69 % on ``8a7ddf0``, the same scheduler); not fixed (``doc/units/sched.rst``,
   "2:1 read/write mix with write CRC").
 * ``unit.cim5_rec.s2`` (full list only): no failed check (221,345 checks), but 1 command
@@ -92,15 +97,23 @@ test`` (the CI tier) does not hold and ``make regress`` does.
 Missed targets
 --------------
 
+A bound for any draw is the lowest (for a wait, the largest) figure of seeds 1 to 24 of the
+test plan's traffic less (plus) twice the standard deviation of those 24 figures, rounded
+outward to a whole per cent or ten cycles (tree ``5856007``; the seeds in the test plan, "Runs
+of the missed figures over 24 seeds"); it is derived from the seeds, not proved. The README
+gives the same bounds.
+
 * Starvation bound (cap 128, no request waits more than 160 cycles): the largest wait from
-  the AXI handshake is 550 to 567 cycles at server-rdimm and 389 to 451 at server-ddr5, and
-  from the queue insertion 221 to 357 and 173 to 206 (``perf_starve``, ``ddr5_perf_starve``,
-  seeds 1 to 3, tree ``caaa6d0``, above); the scheduler benches miss the cap plus 32
+  the AXI handshake is at most 810 cycles at server-rdimm and at most 560 at server-ddr5 over
+  any draw, and from the queue insertion at most 520 and at most 230 (bounds for any draw;
+  ``perf_starve``, ``ddr5_perf_starve``, above); the scheduler benches miss the cap plus 32
   cycles in every seed (``unit.sched``, ``unit.sched5``, above).
-* 2:1 read/write mix at server-ddr5: 71.00 to 72.22 % against 75 % over seeds 1 to 5
-  (``ddr5_perf_rw``, above).
-* 2:1 read/write mix with write CRC at server-rdimm: 71.07 to 73.96 % against 75 % over seeds 1
-  to 8 (``perf_rw_crc``, above), over the window that holds the busy rank's refresh.
+* 2:1 read/write mix at server-ddr5: at least 70 % against 75 % (bound for any draw;
+  ``ddr5_perf_rw``, above).
+* 2:1 read/write mix with write CRC at server-rdimm: at least 68 % against 75 % (bound for any
+  draw; ``perf_rw_crc``, above), over the window that holds the busy rank's refresh; the forms
+  of the scheduler and the refresh manager tried against it are on the scheduler page ("With
+  the busy rank's refresh in the window").
 * Release layout: under the present constraints (minimum port delays of 0) ``make pnr`` has laid
   out 11 of the 16 automotive-x8 units with status ok: ``ard_safety``, ``ard_rdq``, ``ard_wrq``
   (tree ``35a69b1``, their RTL unchanged since), and with the hold repair of

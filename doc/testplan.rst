@@ -517,6 +517,47 @@ the DDR4 bench does not use. Every busy rank had exactly N REFs in the window in
   server-rdimm on this host.
 * ``make lint`` (``JOBS=2``) on tree ``72b180e``: pass. No other test was run on this tree.
 
+Runs of the missed figures over 24 seeds
+----------------------------------------
+
+The missed figures are given as bounds for any draw of the test plan's traffic: the lowest (for
+a wait, the largest) figure of seeds 1 to 24 less (plus) twice the standard deviation of those
+24 figures (the sample deviation), rounded outward to a whole per cent or ten cycles. Such a
+bound is derived from the seeds, not proved: a draw outside it is a new finding. Tree
+``5856007``, one build per configuration (``dv/run_tests.py --tier full --jobs 2 --build-jobs
+2 --only top.server_rdimm.perf_starve`` and ``--only top.server_ddr5.ddr5_perf_starve``), then
+every seed by that build's binary alone with the runner's arguments (``tb_top +TEST=<test>
++SEED=<n> +verilator+seed+<n> +verilator+rand+reset+2``), two to eight at a time on the shared
+8-core host. The refresh manager's mode-change mend that followed does not act without a mode
+change, so the figures are those of the present tree. Seeds 1 to 8 of ``perf_rw_crc``, 1 to 3
+of ``perf_starve`` and ``ddr5_perf_starve`` and 1 to 5 of ``ddr5_perf_rw`` repeat the figures
+of the runs on ``caaa6d0`` above. Every run passed its window check (exactly N REFs of each
+busy rank) and, for the two starvation tests, the test's own verdict (every insert matched):
+
+* ``perf_rw_crc`` (``PERF rw_2to1_crc_util``), seeds 1 to 24: 72.84, 72.86, 72.89, 71.87, 71.07,
+  73.96, 73.12, 72.67, 70.93, 73.15, 74.07, 72.86, 71.55, 71.42, 72.77, 72.94, 70.15, 73.15, 72.83,
+  73.27, 73.51, 72.55, 71.82, 73.74 %; mean 72.58, standard deviation 0.99, lowest 70.15; lowest
+  less twice the deviation 68.2: bound at least 68 %.
+* ``perf_starve`` (``PERF max_wait``), seeds 1 to 24: 567, 554, 550, 571, 556, 709, 603, 606, 517,
+  629, 520, 649, 486, 578, 565, 580, 578, 566, 536, 549, 555, 528, 566, 556; mean 569.75, standard
+  deviation 46.02, largest 709; largest plus twice the deviation 801.0: bound at most 810 cycles.
+* ``perf_starve`` (``PERF max_queue_wait``), seeds 1 to 24: 221, 357, 351, 299, 282, 265, 299, 390,
+  280, 302, 246, 424, 255, 286, 312, 286, 314, 260, 268, 281, 262, 266, 282, 290; mean 294.92,
+  standard deviation 45.96, largest 424; largest plus twice the deviation 515.9: bound at most 520
+  cycles.
+* ``ddr5_perf_rw`` (``PERF rw_2to1_util_ddr5``), seeds 1 to 24: 71.00, 72.22, 71.74, 71.76, 71.23,
+  72.08, 72.34, 72.02, 71.85, 71.25, 71.71, 71.21, 71.92, 72.29, 71.71, 71.89, 72.69, 71.66, 72.50,
+  71.76, 71.48, 72.23, 72.22, 71.81 %; mean 71.86, standard deviation 0.43, lowest 71; lowest less
+  twice the deviation 70.1: bound at least 70 %.
+* ``ddr5_perf_starve`` (``PERF max_wait_ddr5``), seeds 1 to 24: 451, 417, 389, 420, 443, 469, 420,
+  436, 448, 428, 475, 422, 427, 427, 438, 457, 444, 410, 450, 429, 444, 402, 503, 429; mean 436.58,
+  standard deviation 24.42, largest 503; largest plus twice the deviation 551.8: bound at most 560
+  cycles.
+* ``ddr5_perf_starve`` (``PERF max_queue_wait_ddr5``), seeds 1 to 24: 206, 188, 173, 190, 163, 173,
+  174, 177, 169, 185, 181, 170, 173, 168, 186, 172, 179, 168, 166, 174, 164, 186, 184, 162; mean
+  176.29, standard deviation 10.41, largest 206; largest plus twice the deviation 226.8: bound at
+  most 230 cycles.
+
 Corner cases
 ============
 

@@ -167,18 +167,18 @@ in both and are reported, and only an unexpected result fails the run (`doc/test
 Performance at server-rdimm, the test plan's DDR4-3200 timing set, refresh on, over the
 test plan's window, which holds the refresh of the ranks that carry the traffic at its steady
 rate (7 x tREFI with exactly 7 REFs of each busy rank; `perf_*` tests, `PERF` lines;
-`dv/run_tests.py --tier full --only top.server_rdimm.perf_`, tree `caaa6d0`, seeds 1 and 4 of
-`perf_rw_crc` again by `make test` on the merged tree):
+`dv/run_tests.py --tier full --only top.server_rdimm.perf_`, tree `caaa6d0`; the missed
+figures over seeds 1 to 24 on tree `5856007`, below):
 
 | figure | target | measured | test |
 |---|---|---|---|
 | sequential reads from four ports, data-bus use | >= 90 % | 94.70 to 94.78 % over seeds 1 to 4 (met) | perf_seq |
-| 2:1 read/write with write CRC, data-bus use | >= 75 % | 71.07 to 73.96 % over seeds 1 to 8 (missed) | perf_rw_crc |
+| 2:1 read/write with write CRC, data-bus use | >= 75 % | at least 68 % (bound for any draw; missed) | perf_rw_crc |
 | random reads over two ranks, < 10 % row hits | >= 50 % | 78.14 to 78.58 % over seeds 1 to 3 (met) | perf_rand2r |
 | idle row-hit clean read beyond the PHY read latency | <= 12 cycles | 10 cycles (met) | perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 20 cycles | 18 cycles (met) | perf_idle_lat |
-| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 550 to 567 cycles over seeds 1 to 3 (missed) | perf_starve |
-| beside it: largest wait, queue insertion to column command | <= 160 cycles | 221 to 357 cycles (missed) | perf_starve |
+| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | at most 810 cycles (bound for any draw; missed) | perf_starve |
+| beside it: largest wait, queue insertion to column command | <= 160 cycles | at most 520 cycles (bound for any draw; missed) | perf_starve |
 
 The traffic rows of the test plan ("Performance targets and their measurement") pin what the
 figures depend on (AXI IDs, transactions outstanding, the starvation load's address span and
@@ -188,20 +188,24 @@ are on the scheduler page.
 
 At server-ddr5, data over both subchannels, the test plan's DDR5-3200 set, refresh on, the same
 window (13 x tREFI; `dv/run_tests.py --tier full --only top.server_ddr5.ddr5_perf`, tree
-`caaa6d0`, the bank-hashed map):
+`caaa6d0`, the bank-hashed map; the missed figures over seeds 1 to 24 on tree `5856007`):
 
 | figure | target | measured | test |
 |---|---|---|---|
 | sequential reads from four ports | >= 90 % | 90.90 % over seeds 1 to 5 (met) | ddr5_perf_seq |
 | random reads over two ranks, < 10 % row hits | >= 50 % | 78.03 to 78.93 % over seeds 1 to 5 (met) | ddr5_perf_rand2r |
-| 2:1 read/write, without write CRC (not built) | >= 75 % | 71.00 to 72.22 % over seeds 1 to 5 (missed) | ddr5_perf_rw |
+| 2:1 read/write, without write CRC (not built) | >= 75 % | at least 70 % (bound for any draw; missed) | ddr5_perf_rw |
 | idle row-hit clean read beyond the PHY read latency | <= 13 cycles | 12 cycles (met) | ddr5_perf_idle_lat |
 | corrected line beyond the PHY read latency | <= 21 cycles | 20 cycles (met) | ddr5_perf_idle_lat |
-| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | 389 to 451 cycles over seeds 1 to 3 (missed) | ddr5_perf_starve |
-| beside it: largest wait, queue insertion to column command | <= 160 cycles | 173 to 206 cycles (missed) | ddr5_perf_starve |
+| largest request wait, AXI handshake to column command, cap 128 | <= 160 cycles | at most 560 cycles (bound for any draw; missed) | ddr5_perf_starve |
+| beside it: largest wait, queue insertion to column command | <= 160 cycles | at most 230 cycles (bound for any draw; missed) | ddr5_perf_starve |
 
-Seeds beyond a test's lines in `dv/tests/top_tests.txt` were run by the same build's `tb_top`
-with the runner's arguments and `+TEST=<test> +SEED=<n>`.
+A bound for any draw is the lowest (for a wait, the largest) figure of seeds 1 to 24 less
+(plus) twice the standard deviation of those 24 figures, rounded outward to a whole per cent
+or ten cycles; it is derived from the seeds, not proved, and a draw outside it is a new
+finding. The seeds' figures, their means and deviations are in the test plan ("Runs of the
+missed figures over 24 seeds"). Seeds beyond a test's lines in `dv/tests/top_tests.txt` were
+run by the same build's `tb_top` with the runner's arguments and `+TEST=<test> +SEED=<n>`.
 
 Decoder (`unit.ecc_dec`, one line into an empty decoder): clean line 0 added cycles, erasures
 only 6, slow path 7 to 8; erasure-only lines one per cycle, slow-path lines at most 4 cycles
