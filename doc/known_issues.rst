@@ -113,7 +113,10 @@ gives the same bounds.
 * 2:1 read/write mix with write CRC at server-rdimm: at least 68 % against 75 % (bound for any
   draw; ``perf_rw_crc``, above), over the window that holds the busy rank's refresh; the forms
   of the scheduler and the refresh manager tried against it are on the scheduler page ("With
-  the busy rank's refresh in the window").
+  the busy rank's refresh in the window"); the best of them, a batch that a starved entry of
+  the other direction ends only once that direction has a pending hit, gave 72.33 to 74.54 %
+  over seeds 1 to 8 (``dv/run_tests.py --tier full --only top.server_rdimm.perf_``) but
+  lengthened ``perf_starve``'s queue wait from 221 to 313 cycles, so it is not in this tree.
 * Release layout: under the present constraints (minimum port delays of 0) ``make pnr`` has laid
   out 11 of the 16 automotive-x8 units with status ok: ``ard_safety``, ``ard_rdq``, ``ard_wrq``
   (tree ``35a69b1``, their RTL unchanged since), and with the hold repair of
