@@ -304,8 +304,9 @@ tRFC 140 cycles). The window of every performance test holds the busy ranks' ref
 steady rate (``doc/testplan.rst``, "Performance targets and their measurement"); the figures
 below are of tree ``ef69925`` and the earlier window, whose first third or so held no REF of
 the busy ranks (they were postponing theirs); over the present window ``ddr5_perf_seq`` gives
-90.90 %, ``ddr5_perf_rand2r`` 78.03 to 78.93 % and ``ddr5_perf_rw`` 71.00 to 72.22 % (test
-plan, run records of "Performance targets and their measurement").
+90.90 %, ``ddr5_perf_rand2r`` 78.03 to 78.93 % (seeds 1 to 5) and ``ddr5_perf_rw`` at least
+70 % for any draw (a bound from seeds 1 to 24, README "Measured results"; test plan, run records
+of "Performance targets and their measurement").
 
 Measured (``dv/run_tests.py --build build --jobs 2 --build-jobs 2 --tier full --only
 top.server_ddr5.ddr5_perf``, the files of tree ``ef69925``, seed 1, windows of 20,022 to 20,163
