@@ -189,6 +189,10 @@ Weaknesses found by reasoning
   and its wait understated. The tests print how many matches had another open request of the same
   line and direction and the largest wait of the other matches (``doc/testplan.rst``, "Performance
   targets and their measurement").
+* CI time: the clean-clone ``bash .ci/run`` of tree ``986a9b9`` took 13,366 CPU s against the
+  budget of 14,400 (at least 111 minutes on 2 cores against 120), about 1.5 times the CPU time
+  of the same targets in the earlier run on another host; a slower host or a few more tests
+  can pass the budget (``doc/testplan.rst``, "CI and regression").
 * DDR4 device model, refresh mode change after a CA parity alert: in ``ref_hold_alert`` on the
   tree before the refresh manager's wait for the alert window, the model's FGR rule flagged
   ranks 1 to 3 but not rank 0 at its re-issued MR3 write, where the test's own count from the

@@ -2278,6 +2278,18 @@ verdicts passed, the 12 others listed; CPU time lint 285 s, test 7,464 s, elab 2
 95 s, total 8,064 CPU s against the budget of 14,400 (at least 67 minutes on 2 cores), wall
 time 2,436 s; the runner's estimate on 8 idle cores 15.4 minutes.
 
+Clean-clone ``bash .ci/run`` of tree ``986a9b9`` (the refresh mode-change mend and its tests
+``ref_hold_alert`` and ``ref_mode_swref``), 2026-12-22 07:53 to 09:00 UTC, empty HOME,
+``JOBS=4``, on the 8-core host with no layout or synthesis running and no other build after its
+first minutes: lint, elab, formal (20 of 20 tasks) and test passed; the test tier 307 of 319
+verdicts passed, the 12 others listed; CPU time lint 411 s, test 12,431 s (builds 6,741,
+simulations 5,595 over 310 runs; the eight new runs 67), elab 357 s, formal 167 s, total 13,366
+CPU s against the budget of 14,400 (at least 111 minutes on 2 cores), wall time 4,002 s. Every
+target took about 1.5 times the CPU time of the run of ``1e74a2a`` above (lint 411 against 285
+s, formal 167 against 95), which ran on another host of the same kind; the tree added little
+(the new tests 67 s), so the host's speed sets most of the difference, and the margin to the
+budget is about 7 %.
+
 Testbench processes with delays. Verilator evaluates a combinational block of the design again in
 every time step in which a variable that it reads may have changed. A variable that a process with a
 delay (``#``) writes may change whenever such a process resumes, and Verilator cannot tell which one

@@ -213,11 +213,14 @@ apart.
 
 Checks (each on the tree named; `doc/testplan.rst`, "CI and regression"):
 
-- `bash .ci/run` from a clean clone of tree `1e74a2a` (empty HOME, `JOBS=4`, 8-core host, no
-  layout running; a synthesis for its first 20 minutes): lint, test, elab and formal passed
-  (299 of 311 test verdicts, the 12 others listed); 8,064 CPU s against CI's budget of 14,400
-  (at least 67 minutes on 2 cores by CPU time), 41 minutes of wall time.
-- `make formal` (tree `1e74a2a`, in the CI run above): 20 of 20 tasks PASS.
+- `bash .ci/run` from a clean clone of tree `986a9b9` (empty HOME, `JOBS=4`, 8-core host, no
+  layout or synthesis running; later commits change documents and the reasons of
+  `dv/tests/known_issues.txt` only): lint, test, elab and
+  formal passed (307 of 319 test verdicts, the 12 others listed); 13,366 CPU s against CI's
+  budget of 14,400 (at least 111 minutes on 2 cores by CPU time), 67 minutes of wall time. The
+  same targets took about 1.5 times the CPU time of the earlier run of `1e74a2a` on another
+  host (lint 411 against 285 s), so the margin to the budget is small (`doc/known_issues.rst`).
+- `make formal` (tree `986a9b9`, in the CI run above): 20 of 20 tasks PASS.
 - `make mutants` (tree `b967ad6`, clean): 30 killed, 0 survived, 0 waived; not run since (M21's
   test now fails without its fault: `doc/known_issues.rst`).
 - `make coverage`: not run whole on the current tree (`doc/known_issues.rst`).
